@@ -1,0 +1,450 @@
+=========================
+Feshie-EMB interface
+=========================
+
+Feshie-EMB gathers embedding rows from memory, pools every bag into one
+vector, keeps the pooled vectors of a sample in an on-chip scratchpad and
+writes the strict upper triangle of their pairwise dot products to memory.
+Software describes the work as jobs in a descriptor ring. The engine runs on
+one clock and reports every job in a completion queue.
+
+This document is the specification of everything that is visible at the
+ports and registers. It is complete enough to write a reference model and a
+testbench from. The internal organisation is described in the
+microarchitecture document.
+
+.. code-block:: text
+
+    AXI4-Lite -> cmd --job--> idx --row requests--> issue ==AR==> read ports
+                  ^            | bag tokens           |              || R
+                  |            v                      v              vv
+                  |           rob <------ reservations ------------- rob
+                  |            | row chunks in bag order
+                  |            v
+                  |           deq --> pool --> spad ==> ia --> flat --> ow ==AW/W/B==> write port
+                  +------------------- job end, status ---------------------+
+
+Build parameters
+================
+
+The parameters are set when the block is built and can be read back from the
+``BUILD0`` and ``BUILD1`` registers.
+
+==================  =======  ==============  =======================================
+Parameter           Default  Supported       Meaning
+==================  =======  ==============  =======================================
+``NUM_RD_PORTS``    2        1, 2            AXI4 read ports
+``IDS_PER_PORT``    64       4 to 64         row-burst IDs per read port
+``ARRAY_N``         16       2, 8, 16        interaction array is N by N
+``D_MAX``           256      16 to 256       largest embedding dimension
+``F_MAX``           64       6 to 64         largest feature count, dense included
+==================  =======  ==============  =======================================
+
+Ports
+=====
+
+Every port is synchronous to ``clk``. AXI signal names follow the AXI4
+specification with the prefixes ``s_axil_`` (register slave),
+``m_axi_rd_`` (read masters) and ``m_axi_wr_`` (write master). The read
+master signals are packed arrays with one element per port, port 0 in the
+lowest bits.
+
+=======================  ===========  ======  =====================================
+Port                     Direction    Width   Description
+=======================  ===========  ======  =====================================
+``clk``                  in           1       400 MHz clock
+``rst_n``                in           1       active-low reset, asynchronous assert
+``irq``                  out          1       level interrupt
+``s_axil_awvalid``       in           1       register write address
+``s_axil_awready``       out          1
+``s_axil_awaddr``        in           12      byte address, bits 1:0 ignored
+``s_axil_awprot``        in           3       ignored
+``s_axil_wvalid``        in           1       register write data
+``s_axil_wready``        out          1
+``s_axil_wdata``         in           32
+``s_axil_wstrb``         in           4       byte enables, honoured
+``s_axil_bvalid``        out          1       write response, always OKAY
+``s_axil_bready``        in           1
+``s_axil_bresp``         out          2
+``s_axil_arvalid``       in           1       register read address
+``s_axil_arready``       out          1
+``s_axil_araddr``        in           12
+``s_axil_arprot``        in           3       ignored
+``s_axil_rvalid``        out          1       read data, always OKAY
+``s_axil_rready``        in           1
+``s_axil_rdata``         out          32
+``s_axil_rresp``         out          2
+``m_axi_rd_arvalid``     out          P       read address, P = ``NUM_RD_PORTS``
+``m_axi_rd_arready``     in           P
+``m_axi_rd_araddr``      out          48 x P  64-byte aligned
+``m_axi_rd_arid``        out          7 x P
+``m_axi_rd_arlen``       out          8 x P   beats minus one
+``m_axi_rd_arsize``      out          3 x P   always 6 (64 bytes)
+``m_axi_rd_arburst``     out          2 x P   always INCR
+``m_axi_rd_rvalid``      in           P       read data
+``m_axi_rd_rready``      out          P       high outside reset
+``m_axi_rd_rid``         in           7 x P
+``m_axi_rd_rdata``       in           512 x P
+``m_axi_rd_rresp``       in           2 x P
+``m_axi_rd_rlast``       in           P
+``m_axi_wr_awvalid``     out          1       write address
+``m_axi_wr_awready``     in           1
+``m_axi_wr_awaddr``      out          48      64-byte aligned
+``m_axi_wr_awid``        out          7       always 0
+``m_axi_wr_awlen``       out          8       at most 15
+``m_axi_wr_awsize``      out          3       always 6
+``m_axi_wr_awburst``     out          2       always INCR
+``m_axi_wr_wvalid``      out          1       write data
+``m_axi_wr_wready``      in           1
+``m_axi_wr_wdata``       out          512
+``m_axi_wr_wstrb``       out          64      always all ones
+``m_axi_wr_wlast``       out          1
+``m_axi_wr_bvalid``      in           1       write response
+``m_axi_wr_bready``      out          1       high outside reset
+``m_axi_wr_bid``         in           7
+``m_axi_wr_bresp``       in           2
+=======================  ===========  ======  =====================================
+
+Read IDs
+--------
+
+Bit 6 of ``ARID`` separates the two kinds of read. With bit 6 clear the read
+is a row burst and bits 5:0 are the row-burst ID, below ``IDS_PER_PORT``.
+With bit 6 set it is a control read (descriptor, table array, offsets,
+indices or weights). Control reads use port 0 only, never cross a 4 KB
+boundary and are at most 16 beats long. A row burst is at most 17 beats long
+and never crosses a 4 KB boundary. The engine issues at most one address per
+port per cycle. Beats of different IDs may be interleaved by the memory and
+bursts of different IDs may complete in any order.
+
+``RREADY`` and ``BREADY`` are high in every cycle outside reset, so the
+engine never stalls its memories. An R beat or B response whose ID has no
+transaction outstanding is dropped and sets ``STATUS.PROTO_ERR``.
+
+Reset
+=====
+
+There is one clock domain and one reset. ``rst_n`` is asserted
+asynchronously and released through a two-flop synchronizer, so the logic
+leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+While the logic is in reset every ``valid`` and ``ready`` output is low, and
+no transfer is accepted on any port. The first transfer that can be accepted
+is in the cycle in which the synchronized reset is released, which is the
+second rising edge after ``rst_n`` rises. An AXI4-Lite write or read
+presented from that edge on is accepted.
+
+``rst_n`` must also reset the AXI subsystem on the engine's ports. A response
+for a burst issued before the reset must not arrive after it. If one does, it
+is dropped and flagged as described under read IDs.
+
+After reset every register holds its reset value, the ring is empty
+(``RING_HEAD`` and ``RING_TAIL`` are zero), the completion queue is empty,
+no job is in flight, the ECC counters are zero and the cycle counter is zero.
+
+Registers
+=========
+
+The register file is 32 bits wide. Byte strobes are honoured for writes.
+Reads and writes to unmapped addresses complete with OKAY, reads return zero
+and writes are ignored. A read and a write accepted in the same cycle are
+independent, and the read returns the value from before the write.
+
+======  ==================  ======  ======  ==================================================
+Offset  Name                Access  Reset   Description
+======  ==================  ======  ======  ==================================================
+0x000   ``ID``              RO      see     0x46534801
+0x004   ``BUILD0``          RO      build   [7:0] ``NUM_RD_PORTS``, [15:8] ``IDS_PER_PORT``,
+                                            [23:16] ``ARRAY_N``, [31:24] ``F_MAX``
+0x008   ``BUILD1``          RO      build   [15:0] ``D_MAX``, [23:16] completion queue depth
+                                            (16), [31:24] jobs in flight (4)
+0x010   ``CTRL``            RW      0       [0] ``ENABLE``, [1] ``STOP``, [2] ``IRQ_EN``
+0x014   ``STATUS``          mixed   0x1     [0] ``IDLE`` (RO), [1] ``PROTO_ERR`` (W1C),
+                                            [2] ``DOORBELL_ERR`` (W1C), [3] ``CQ_FULL`` (RO),
+                                            [6:4] jobs in flight (RO)
+0x020   ``RING_BASE_LO``    RW      0       ring address bits 31:6, bits 5:0 read as zero
+0x024   ``RING_BASE_HI``    RW      0       [15:0] ring address bits 47:32
+0x028   ``RING_SIZE``       RW      0       [15:0] ring entries
+0x02C   ``RING_TAIL``       RW      0       [15:0] doorbell, index of the next free entry
+0x030   ``RING_HEAD``       RO      0       [15:0] index of the next descriptor to fetch
+0x040   ``CQ_COUNT``        RO      0       [4:0] entries in the completion queue
+0x044   ``CQ_TAG``          RO      0       job tag of the oldest entry
+0x048   ``CQ_INFO``         RO      0       [6:0] error bits, [10:8] first error code,
+                                            [21:16] first error feature
+0x04C   ``CQ_ERR_SAMPLE``   RO      0       [15:0] first error sample
+0x050   ``CQ_POISONED``     RO      0       poisoned bags of the job
+0x054   ``CQ_START_LO``     RO      0       start stamp bits 31:0
+0x058   ``CQ_START_HI``     RO      0       start stamp bits 63:32
+0x05C   ``CQ_END_LO``       RO      0       end stamp bits 31:0
+0x060   ``CQ_END_HI``       RO      0       end stamp bits 63:32
+0x064   ``CQ_POP``          WO      -       any write removes the oldest entry
+0x070   ``ECC_INJECT``      RW      0       [6:0] first bit, [14:8] second bit, [16] ``ARM``,
+                                            [17] ``TWO``
+0x074   ``ECC_CORRECTED``   RW      0       corrected single-bit errors, a write clears
+0x078   ``ECC_UNCORRECTED`` RW      0       double-bit errors, a write clears
+0x080   ``CYCLE_LO``        RO      0       cycle counter bits 31:0, latches bits 63:32
+0x084   ``CYCLE_HI``        RO      0       bits 63:32 latched by the last ``CYCLE_LO`` read
+======  ==================  ======  ======  ==================================================
+
+Descriptor ring
+---------------
+
+The ring holds ``RING_SIZE`` descriptors of 64 bytes at ``RING_BASE``.
+Software writes descriptors at the tail and then writes the new tail index to
+``RING_TAIL``. The engine fetches the descriptor at ``RING_HEAD`` when all of
+the following hold: ``ENABLE`` is set, ``STOP`` is clear, ``RING_HEAD`` differs
+from ``RING_TAIL``, fewer than four jobs are in flight, and the completion
+queue entries plus the jobs in flight are fewer than 16. ``RING_HEAD`` then
+advances by one and wraps from ``RING_SIZE`` minus one to zero. A job is in
+flight from its descriptor fetch until its completion entry is written.
+
+A ``RING_TAIL`` write of a value at or above ``RING_SIZE`` is ignored and sets
+``DOORBELL_ERR``. Writes to ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE``
+take effect only while ``ENABLE`` is clear and ``IDLE`` is set, and are ignored
+otherwise. A ``RING_SIZE`` write that takes effect also sets ``RING_HEAD`` and
+``RING_TAIL`` to zero.
+
+``STOP`` keeps the engine from fetching further descriptors. Jobs in flight
+run to completion. ``IDLE`` is set when no job is in flight and no descriptor
+fetch is outstanding, so software quiesces the engine by setting ``STOP`` and
+waiting for ``IDLE`` before a reset.
+
+Completion queue and interrupt
+------------------------------
+
+The completion queue holds 16 entries in ring order. ``CQ_*`` registers show
+the oldest entry and read as zero when the queue is empty. A ``CQ_POP`` write
+removes that entry and is ignored when the queue is empty. When an entry is
+written and popped in the same cycle, the count stays the same and the read
+registers show the next entry from the following cycle on. ``irq`` is high
+while ``IRQ_EN`` is set and ``CQ_COUNT`` is not zero.
+
+A completion entry holds the job tag, one error bit for every error kind seen
+in the job (bit k for error code k + 1), the first error's code, sample and
+feature, the number of poisoned bags, and two cycle stamps. The start stamp is
+the cycle counter value in the cycle the descriptor read is requested. The end
+stamp is the value in the cycle the job's last write response is accepted,
+or, for a job with no writes, the cycle its end passes the write-response
+queue.
+
+ECC injection
+-------------
+
+A write that sets ``ARM`` makes the scratchpad flip bit ``ECC_INJECT[6:0]``,
+and also bit ``ECC_INJECT[14:8]`` when ``TWO`` is set, of the next 72-bit
+codeword it writes. That codeword is the one holding element 0 of the next
+pooled-vector chunk written. Bit positions 0 to 63 are data and 64 to 71 are check
+bits. ``ARM`` clears when the flip has been applied. The counters count every
+codeword read with an error, so a word read by several tiles counts once per
+read, and they saturate at all ones.
+
+Jobs and memory layout
+======================
+
+All multi-byte fields are little-endian. All addresses are byte addresses of
+48 bits. Every base address in a descriptor or table entry must be 64-byte
+aligned.
+
+Job descriptor
+--------------
+
+======  ======  ==================  ============================================
+Offset  Size    Field               Meaning
+======  ======  ==================  ============================================
+0x00    4       ``tag``             copied to the completion entry
+0x04    2       ``batch``           samples B, 1 to 65,535
+0x06    1       ``tables``          tables T, 1 to ``F_MAX`` - 1; F = T + 1
+0x07    1       ``flags``           [1:0] mode (0 sum, 1 mean, 2 weighted sum),
+                                    [2] INT64 indices and offsets,
+                                    [3] BF16 output, [4] dense first,
+                                    [5] BF16 dense vectors, [7:6] zero
+0x08    2       ``dim``             D, 16 to ``D_MAX`` in steps of 16
+0x0A    6       reserved            ignored
+0x10    8       ``dense_addr``      dense matrix, B rows of D elements
+0x18    8       ``out_addr``        output rows
+0x20    8       ``table_addr``      table array of T entries
+0x28    24      reserved            ignored
+======  ======  ==================  ============================================
+
+Table entry
+-----------
+
+======  ======  ==================  ============================================
+Offset  Size    Field               Meaning
+======  ======  ==================  ============================================
+0x00    8       ``base``            first row
+0x08    4       ``rows``            row count, unsigned
+0x0C    1       ``format``          0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4
+0x0D    1       reserved            ignored
+0x0E    2       ``dim``             must equal the job's D
+0x10    8       ``index_addr``      index list
+0x18    8       ``offset_addr``     offset list, B + 1 entries
+0x20    8       ``weight_addr``     FP32 weights, read in weighted-sum mode only
+0x28    24      reserved            ignored
+======  ======  ==================  ============================================
+
+Table t of the array (t = 1 to T) is feature t. Feature 0 of every sample is
+the dense vector.
+
+Descriptor checks
+-----------------
+
+A job is rejected with ``DESC_ERR`` when its descriptor or table array read
+returns SLVERR or DECERR on any beat. It is rejected with ``DESC_INVALID``
+when any of the following holds: ``batch`` is zero, ``tables`` is zero or
+above ``F_MAX`` - 1, ``dim`` is not a multiple of 16 in the range 16 to
+``D_MAX``, the mode is 3, ``flags[7:6]`` is not zero, a base address in the
+descriptor is not 64-byte aligned or is at or above 2^48, a table ``format``
+is above 4, a table ``dim`` differs from the job's, or a table address is not
+64-byte aligned or at or above 2^48 (``weight_addr`` is checked in
+weighted-sum mode only). A rejected job reads no offsets, indices or rows and
+writes nothing. It still completes in ring order, with the error bit and the
+first error set to its code at sample 0 and feature 0, and with ``tag`` taken
+from the descriptor, or zero when the descriptor itself could not be read.
+
+Bags
+----
+
+The offset list of a table holds B + 1 entries of the job's index width, as
+signed integers. The bag of sample s in table t is the index-list positions
+``offsets[s]`` up to but not including ``offsets[s+1]``. Bag length
+L = ``offsets[s+1]`` - ``offsets[s]``. The bag is poisoned and has no rows when
+an offset it uses is negative or at or above 2^32, or when L is negative
+(``OFFSET_ERR``), or when an offset it uses came from a read that returned
+SLVERR or DECERR (``RD_ERR``). No index, weight or row is read for such a bag.
+
+Indices are signed integers of the index width. An index below zero or at or
+above the table's ``rows`` (an index equal to ``rows`` is out of range)
+poisons the bag with ``IDX_RANGE``, and no row read is issued for it. An
+index or weight that came from a failed read poisons the bag with ``RD_ERR``.
+Weights are FP32 values at ``weight_addr`` + 4 x position.
+
+Rows
+----
+
+The row of index i is at ``base + i * pitch``. The pitch is the row size
+rounded up to 16 bytes.
+
+======  =================================  ==========================
+Format  Row contents                       Row size
+======  =================================  ==========================
+FP32    D elements                         4D
+FP16    D elements                         2D
+BF16    D elements                         2D
+INT8    D bytes, FP32 scale, FP32 bias     D + 8
+INT4    D/2 bytes, FP32 scale, FP32 bias   D/2 + 8
+======  =================================  ==========================
+
+An INT4 byte holds element 2k in bits 3:0 and element 2k + 1 in bits 7:4.
+Quantized values q are unsigned (0 to 255 or 0 to 15).
+
+The dense vector of sample s is at ``dense_addr + s * D * size``, where size
+is 4 for FP32 and 2 for BF16 dense vectors.
+
+Output rows
+-----------
+
+The output row of sample s is at ``out_addr + s * pitch``. A row holds E
+elements of 4 bytes (FP32) or 2 bytes (BF16 output), where E is
+F(F-1)/2 without dense-first and D + F(F-1)/2 with it. The pitch is 2E or 4E
+bytes rounded up to 64. With dense-first set, element k (k < D) is the dense
+vector's element k and the pairs follow. Pair (i, j), i < j, is element
+``P0 + i*F - i*(i+1)/2 + (j - i - 1)``, where P0 is D with dense-first and 0
+without. Bytes from the end of the elements to the end of the pitch are
+written as zero. Every byte of every output row is written exactly once, in
+bursts of at most 16 beats that do not cross a 4 KB boundary.
+
+Numerics
+========
+
+All arithmetic is IEEE 754 binary32 with round-to-nearest-even. Subnormal
+inputs and results are kept. Every NaN produced is the canonical quiet NaN,
+0x7FC00000 in FP32 and 0x7FC0 in BF16.
+
+==============================  ==================================================
+Step                            Definition
+==============================  ==================================================
+FP16, BF16 to FP32              exact widening, NaN becomes canonical
+INT8, INT4 dequantization       ``v = fp32(fp32(scale * q) + bias)``
+weighted term                   ``t = fp32(w * v)``
+pooling sum                     ``acc = t_0``, then ``acc = fp32(acc + t_i)`` for
+                                i = 1 to L-1 in index-list order
+mean                            ``fp32(acc * r)``, ``r = fp32(1/L)`` correctly rounded
+empty bag                       +0.0 in every element, in every mode
+poisoned bag                    canonical NaN in every element
+pooled vector                   rounded to BF16
+dense vector                    widened to FP32 and rounded to BF16 (so unchanged
+                                when it is BF16)
+product                         ``p_k = fp32(x_i[k] * x_j[k])`` of the BF16 vectors
+dot product                     ``s_r = p_r``, then ``s_r = fp32(s_r + p_(r+4m))``
+                                for m = 1 to D/4 - 1, r = 0 to 3; result
+                                ``fp32(fp32(s_0 + s_1) + fp32(s_2 + s_3))``
+output                          FP32, or BF16 by round-to-nearest-even
+==============================  ==================================================
+
+In sum and mean mode the term is the row itself (``t = v``). The dense
+vector is a bag of one row in every mode, so it is neither weighted nor
+divided. The order of every sum is fixed, so the output does not depend on
+the order of memory responses or on any stall.
+
+Errors
+======
+
+======  ==================  ==============================================  ========================
+Code    Name                Cause                                           Effect
+======  ==================  ==============================================  ========================
+1       ``DESC_ERR``        descriptor or table array read failed           job rejected
+2       ``DESC_INVALID``    descriptor or table entry failed a check        job rejected
+3       ``OFFSET_ERR``      offsets negative, too large or decreasing       bag NaN, no rows
+4       ``IDX_RANGE``       index out of range                              bag NaN
+5       ``RD_ERR``          SLVERR or DECERR on an offset, index, weight    bag NaN
+                            or row read
+6       ``ECC_UE``          double-bit error in the scratchpad              affected pairs NaN
+7       ``WR_ERR``          write response other than OKAY                  data may be lost
+======  ==================  ==============================================  ========================
+
+A poisoned bag counts once in ``CQ_POISONED`` however many causes it has.
+The first error of a job is the error of the lowest sample, then the lowest
+feature, then the lowest code. ``WR_ERR`` is reported as the first error only
+when no other error occurred in the job, and then at the sample whose row
+received the first failing response. An ``ECC_UE`` is reported at the feature
+whose word failed. Every error leaves the job running, except
+the two descriptor errors.
+
+An uncorrectable scratchpad word makes the elements it holds NaN, so every
+pair that uses one of those elements is NaN.
+
+Interaction timing
+==================
+
+The sequencer covers the feature pairs with tiles of N x N pairs, where N is
+``ARRAY_N`` and nb = ceil(F/N). It visits the tiles (I, J) with I <= J row by
+row: I from 0 to nb - 1 and, for each I, J from I to nb - 1. When F mod N
+equals 1 the last tile (nb - 1, nb - 1) holds only one feature and is
+skipped. The number of tiles is
+
+    T(F) = nb (nb + 1) / 2, less one when F mod N = 1.
+
+Each tile takes exactly D cycles, and tiles follow each other without a gap,
+also from one sample to the next.
+
+The interaction latency of a sample is the number of cycles from its last
+pooled-vector write into the scratchpad to its last write into the output
+buffer. It is
+
+    L(F, D) = T(F) x D + ((F - 2) mod N) + K
+
+where K is the sum of the fixed pipeline depths named in the
+microarchitecture document, section Interaction latency. The latency does not
+depend on data, on memory timing or on any backpressure. A sample starts only
+when the previous sample has started, an output-buffer slot is free, and the
+sequencer will have finished the previous sample when the start delay ends.
+Until then its last pooled-vector write is held.
+
+Ordering
+========
+
+Jobs complete in ring order. Within a job, output rows may be written in any
+order, but every byte is written once. The completion entry of a job is
+written only after the write responses of all its bursts and all bursts of
+earlier jobs. Control reads and row reads can be outstanding at the same time
+and their responses may arrive in any order.

@@ -1,0 +1,175 @@
+==============================
+Feshie-EMB microarchitecture
+==============================
+
+The engine is ten units in one pipeline. Each unit hands the next a token
+that carries everything the next unit needs (format, D, bag length, sample,
+feature, job slot, flags), so no unit reads the configuration of another and
+up to four jobs can be in flight without context tables. The token types are
+packed structs in ``fsh_pkg``.
+
+Interfaces between units
+========================
+
+Signals are named source_destination_meaning. Every stream is valid/ready
+with a registered boundary unless the table says it has no ready. A stream
+without a ready is one whose receiver has reserved space for it.
+
+=============  =============  ==============================  =========  ===========
+From           To             Signals                         Type       Ready
+=============  =============  ==============================  =========  ===========
+fsh_cmd        fsh_issue      ``cmd_issue_creq``              creq_t     yes
+fsh_idx        fsh_issue      ``idx_issue_creq[3]``           creq_t     yes
+fsh_rob        fsh_cmd, idx   ``rob_ctl_resp``                cresp_t    no
+fsh_cmd        fsh_idx        ``cmd_idx_job``                 job_t      yes
+fsh_cmd        fsh_idx        ``cmd_idx_table_*``             table_t    RAM write
+fsh_idx        fsh_cmd        ``idx_cmd_half_free[1:0]``      level      -
+fsh_cmd        fsh_ow         ``cmd_ow_job``                  job_t      yes
+fsh_idx        fsh_issue      ``idx_issue_row``               rowreq_t   yes
+fsh_idx        fsh_rob        ``idx_rob_bag``                 bag_t      yes
+fsh_issue      fsh_rob        allocation and ID table writes  internal   no
+fsh_rob        fsh_issue      entry, line and ID frees        internal   no
+fsh_rob        fsh_deq        ``rob_deq_piece``               rel_t      common enable
+fsh_deq        fsh_pool       ``deq_pool_piece``              internal   common enable
+fsh_pool       fsh_rob, deq   ``pool_pipe_en``                level      -
+fsh_pool       fsh_rob        ``pool_rob_acc_free[4]``        pulses     -
+fsh_pool       fsh_spad       ``pool_spad_vec``               pvec_t     yes (held write)
+fsh_spad       fsh_rob        ``spad_rob_granted``            count      -
+fsh_spad       fsh_rob        ``spad_rob_written``            count      -
+fsh_spad       fsh_ia, flat   ``spad_ia_start``               sample_t   no
+fsh_ia         fsh_spad       ``ia_spad_start_ready``         level      -
+fsh_flat       fsh_spad       ``flat_spad_slot_free``         level      -
+fsh_ia         fsh_spad       ``ia_spad_rd_*``                read       no
+fsh_spad       fsh_ia         ``spad_ia_rd_*``                data       no
+fsh_ia         fsh_spad       ``ia_spad_release``             pulse      -
+fsh_ia         fsh_flat       ``ia_flat_row_*``               tile row   no
+fsh_ia         fsh_flat       ``ia_flat_dense_*``             element    no
+fsh_ia         fsh_flat       ``ia_flat_done``                sstat_t    no
+fsh_flat       fsh_ow         ``flat_ow_sample``              sample     yes
+fsh_ow         fsh_flat       ``ow_flat_rd_*``                read       no
+fsh_flat       fsh_ow         ``flat_ow_rd_*``                beat       no
+fsh_ow         fsh_flat       ``ow_flat_free``                pulse      -
+fsh_ow         fsh_cmd        ``ow_cmd_end``                  jend_t     no
+fsh_cmd        fsh_ow         ``cmd_ow_cycle``                count      -
+fsh_cmd        fsh_spad       ``cmd_spad_inject_*``           register   -
+fsh_spad       fsh_cmd        ``spad_cmd_ecc_*``              counters   -
+fsh_rob, ow    fsh_cmd        ``rob_cmd_stray``,              pulses     -
+                              ``ow_cmd_stray``
+=============  =============  ==============================  =========  ===========
+
+Jobs
+====
+
+The command processor gives each job one of four job slots (``job`` in every
+token). A job slot is reused only after the job's end has reached the
+command processor. The job token goes to the index fetch and, separately,
+to the output writer, which keeps the job's output address and completes
+jobs in order. A rejected job goes only to the output writer, with
+``rejected`` set and its error code.
+
+The table array is loaded into one half of the index fetch's table RAM
+before the job token is sent. The command processor loads half h only while
+``idx_cmd_half_free[h]`` is set, and the index fetch clears it from the job
+token until the job's last row request has been issued.
+
+Control reads
+=============
+
+Control reads go through the issuer on port 0 with ``ARID`` = {1, requester,
+tag}. The requesters are the command processor (0), and the index fetch's
+offset (1), index (2) and weight (3) streams. A requester issues a read only
+when it has space for all its beats, so control responses have no ready. The
+reorder buffer passes every R beat with ``ARID[6]`` set to ``rob_ctl_resp``,
+and each requester takes the beats with its own requester code. Beats of
+different tags can interleave.
+
+Index fetch
+===========
+
+The index fetch walks a job's samples in order and, inside a sample, features
+0 to F - 1. For every bag it sends one bag token to the reorder buffer and one
+row request per index-list position to the issuer, in the same order, so the
+k-th row request of the job belongs to the bag whose rows are counted first.
+The bag token carries ``rows``, the number of row requests of the bag, which
+is zero for an empty bag and for a bag poisoned without rows. A row request
+marked ``poison`` (index out of range, failed index or weight read) issues no
+read but still takes a row-table entry. The bag token is sent no later than
+the bag's last row request. The reciprocal ``r`` is in the bag token.
+
+Reorder buffer
+==============
+
+Reservation
+-----------
+
+Row-table entries are allocated in row-request order. The issuer reserves a
+row-table entry and the row's data-store space on its port before the row's
+burst is issued, and frees an ID only on the burst's RLAST. A row that
+crosses a 4 KB boundary becomes two bursts on the same port. The port is
+chosen by free space. Each port's data store is four banks of 512-bit beats
+(beat address mod 4), and a row occupies consecutive beat addresses, so any
+three consecutive beats of a row can be read in one cycle.
+
+Window admission
+----------------
+
+Bags enter the release window strictly in bag order. The bag at the head is
+admitted only when all of the following hold.
+
+* Its sample owns a scratchpad slot. The reorder buffer numbers samples in
+  order (``serial``) and the sample owns a slot when its serial is below
+  ``spad_rob_granted``.
+* Enough accumulators are free. A bag with rows needs C = ceil(D/64) of the
+  four 64-lane accumulators and keeps them until the pooling unit frees them.
+  Empty bags need none.
+* No open bag uses the shared multiplier in the other way. A mean bag is not
+  admitted while a weighted-sum bag holds accumulators, and the reverse.
+* If it is the last bag of its sample, every vector of all earlier samples has
+  been written (``spad_rob_written`` has reached its serial). This keeps a
+  completing write that is held at the start gate from blocking the rows
+  that an earlier sample still needs.
+
+Release
+-------
+
+A row of D elements is released as pieces of 64 elements (32 for FP32). Each
+piece goes to the accumulator of its 64-element chunk, and an FP32 piece to
+one half of it. Every row is released as its full sequence of pieces, also a
+poisoned row, whose data are not read. An empty bag is released as C pieces
+marked ``empty``, without accumulators. Release picks, round robin, a piece of
+a window bag whose row has fully arrived. Two pieces into the same lanes of
+the same accumulator are released at least ``FP_ADD_STAGES`` enabled cycles
+apart. The release register, the dequantizer and the pooling unit up to its
+output form one pipeline that advances when ``pool_pipe_en`` is high, so the
+spacing at release is the spacing at the adders.
+
+A piece carries three beats of the row (the beat holding its first byte and
+the two after it) and ``gran``, the 16-byte granule of its first byte in the
+first beat.
+
+Pooling unit
+============
+
+The pooling unit sums the pieces of each accumulator in release order, which
+is index-list order. The first row loads the accumulator. In weighted-sum mode
+the term ``w * v`` is formed before the adder. When the last row's piece of a
+chunk leaves the adder loop, the chunk is multiplied by ``r`` in mean mode,
+rounded to BF16 and written to the scratchpad as one ``pvec_t``. Every piece
+reaches the output stage at the same depth, and at most one chunk leaves per
+cycle. The accumulators of a bag are freed when its last chunk is written.
+
+Scratchpad
+==========
+
+Sample serial k uses slot k mod 2. A slot is granted to the next sample when
+the interaction array releases it. The write that completes a sample (the last
+chunk of its F-th vector) is held until an output-buffer slot is free and the
+sequencer reports that it will be idle when the start delay ends. In the cycle
+it is written, the sample start token goes to the interaction array and the
+flatten unit.
+
+Interaction latency
+===================
+
+The latency constant K of the interface specification is the sum of the
+following depths. Their values are set in ``fsh_pkg``.

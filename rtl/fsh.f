@@ -1,0 +1,2 @@
+rtl/fsh_pkg.sv
+rtl/fsh_top.sv
