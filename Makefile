@@ -1,7 +1,7 @@
 # Feshie-EMB build and test
 
 BUILD     ?= build
-PYTHON    ?= python3
+PYTHON    ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(CURDIR)/$(BUILD)/venv/bin/python,python3)
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
@@ -32,6 +32,26 @@ test:
 	done; \
 	if [ -n "$$failed" ]; then echo "test: FAILED:$$failed"; exit 1; fi; \
 	echo "test: all test groups passed"
+
+# Shipped builds: the default and the small test build
+BUILD_default :=
+BUILD_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
+LINT_BUILDS   := default small
+RTL_FILES     := $(shell cat rtl/fsh.f)
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-%: $(RTL_FILES) rtl/lint.vlt
+	@echo "lint: verilator -Wall, $* build"
+	$(VERILATOR) --lint-only -Wall --top-module fsh_top $(BUILD_$*) rtl/lint.vlt -f rtl/fsh.f
+	@echo "lint: slang, $* build"
+	$(SLANG) --top fsh_top $(BUILD_$*) -f rtl/fsh.f
+
+elab: $(RTL_FILES) syn/elab.ys
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang and structural checks"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: PASS"
 
 clean:
 	rm -rf $(BUILD)
