@@ -1,0 +1,27 @@
+// Single-port RAM checker
+
+module fsh_ram_sp_chk #(
+    parameter int DEPTH = 256
+) (
+    input logic                                         clk,
+    input logic                                         en,
+    input logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Address inside the array
+  a_addr_range :
+  assert property (en |-> int'(addr) < DEPTH)
+  else $error("fsh_ram_sp_chk: address %0d out of range", addr);
+
+endmodule
+
+bind fsh_ram_sp fsh_ram_sp_chk #(
+    .DEPTH(DEPTH)
+) u_fsh_ram_sp_chk (
+    .clk (clk),
+    .en  (en),
+    .addr(addr)
+);

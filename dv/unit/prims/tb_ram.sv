@@ -1,0 +1,156 @@
+// RAM wrapper tests against array models
+
+module tb_ram #(
+    parameter int WIDTH  = 32,
+    parameter int DEPTH  = 16,
+    parameter int CYCLES = 10000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic              sp_en;
+  logic              sp_we;
+  logic [ADDR_W-1:0] sp_addr;
+  logic [ WIDTH-1:0] sp_wdata;
+  logic [ WIDTH-1:0] sp_rdata;
+
+  logic              tp_wr_en;
+  logic [ADDR_W-1:0] tp_wr_addr;
+  logic [ WIDTH-1:0] tp_wr_data;
+  logic              tp_rd_en;
+  logic [ADDR_W-1:0] tp_rd_addr;
+  logic [ WIDTH-1:0] tp_rd_data;
+
+  fsh_ram_sp #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_sp (
+      .clk  (clk),
+      .en   (sp_en),
+      .we   (sp_we),
+      .addr (sp_addr),
+      .wdata(sp_wdata),
+      .rdata(sp_rdata)
+  );
+
+  fsh_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_tp (
+      .clk    (clk),
+      .wr_en  (tp_wr_en),
+      .wr_addr(tp_wr_addr),
+      .wr_data(tp_wr_data),
+      .rd_en  (tp_rd_en),
+      .rd_addr(tp_rd_addr),
+      .rd_data(tp_rd_data)
+  );
+
+  logic [WIDTH-1:0] sp_model[DEPTH];
+  logic [WIDTH-1:0] tp_model[DEPTH];
+  logic [WIDTH-1:0] sp_expected;
+  logic [WIDTH-1:0] tp_expected;
+  int cycle;
+  int sp_reads;
+  int tp_reads;
+  int sp_holds;
+  int tp_holds;
+
+  function automatic logic [WIDTH-1:0] random_data();
+    logic [WIDTH+31:0] value = '0;
+    for (int i = 0; i < WIDTH; i += 32) value = {value[WIDTH-1:0], $urandom};
+    return value[WIDTH-1:0];
+  endfunction
+
+  function automatic void error(string message);
+    errors++;
+    if (errors < 10) $display("ERROR ram W=%0d D=%0d cycle %0d: %s", WIDTH, DEPTH, cycle, message);
+  endfunction
+
+  initial begin
+    logic sp_checked;
+    logic tp_checked;
+    done = 1'b0;
+    errors = 0;
+    sp_reads = 0;
+    tp_reads = 0;
+    sp_holds = 0;
+    tp_holds = 0;
+    sp_checked = 1'b0;
+    tp_checked = 1'b0;
+    sp_en = 1'b0;
+    sp_we = 1'b0;
+    sp_addr = '0;
+    sp_wdata = '0;
+    tp_wr_en = 1'b0;
+    tp_wr_addr = '0;
+    tp_wr_data = '0;
+    tp_rd_en = 1'b0;
+    tp_rd_addr = '0;
+
+    for (cycle = 0; cycle < CYCLES + DEPTH; cycle++) begin
+      // Fill every word first, then mix reads and writes
+      if (cycle < DEPTH) begin
+        sp_en = 1'b1;
+        sp_we = 1'b1;
+        sp_addr = ADDR_W'(cycle);
+        tp_wr_en = 1'b1;
+        tp_wr_addr = ADDR_W'(cycle);
+        tp_rd_en = 1'b0;
+      end else begin
+        sp_en = ($urandom_range(99) < 70);
+        sp_we = ($urandom_range(99) < 40);
+        sp_addr = ADDR_W'($urandom_range(DEPTH - 1));
+        tp_wr_en = ($urandom_range(99) < 50);
+        tp_wr_addr = ADDR_W'($urandom_range(DEPTH - 1));
+        tp_rd_en = ($urandom_range(99) < 60);
+        tp_rd_addr = ADDR_W'($urandom_range(DEPTH - 1));
+
+        // Units never read the word being written
+        if (tp_wr_en && tp_rd_en && tp_wr_addr == tp_rd_addr) begin
+          if (DEPTH > 1) tp_rd_addr = ADDR_W'((int'(tp_rd_addr) + 1) % DEPTH);
+          else tp_rd_en = 1'b0;
+        end
+      end
+      sp_wdata   = random_data();
+      tp_wr_data = random_data();
+
+      // Model the edge
+      @(posedge clk);
+      if (sp_en && sp_we) begin
+        sp_model[sp_addr] = sp_wdata;
+      end else if (sp_en) begin
+        sp_expected = sp_model[sp_addr];
+        sp_reads++;
+        sp_checked = 1'b1;
+      end else if (sp_checked) begin
+        sp_holds++;
+      end
+      if (tp_rd_en) begin
+        tp_expected = tp_model[tp_rd_addr];
+        tp_reads++;
+        tp_checked = 1'b1;
+      end else if (tp_checked) begin
+        tp_holds++;
+      end
+      if (tp_wr_en) tp_model[tp_wr_addr] = tp_wr_data;
+      #1;
+
+      // Read data arrives, or holds, one cycle later
+      if (sp_checked && sp_rdata != sp_expected)
+        error($sformatf("sp rdata %h, expected %h", sp_rdata, sp_expected));
+      if (tp_checked && tp_rd_data != tp_expected)
+        error($sformatf("1r1w rd_data %h, expected %h", tp_rd_data, tp_expected));
+    end
+
+    if (sp_reads == 0 || tp_reads == 0 || sp_holds == 0 || tp_holds == 0) error("coverage hole");
+    $display("ram W=%0d D=%0d: %0d sp reads, %0d 1r1w reads, %0d errors", WIDTH, DEPTH, sp_reads,
+             tp_reads, errors);
+    done = 1'b1;
+  end
+
+endmodule
