@@ -8,7 +8,7 @@ YOSYS     ?= yosys
 
 VLT_FLAGS := --binary --timing --assert -j 0 -O2 \
              --x-assign unique --x-initial unique \
-             -Wno-fatal -Wno-lint -Wno-style
+             -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
 VLT_RUN   := +verilator+rand+reset+2
 
 TESTS :=

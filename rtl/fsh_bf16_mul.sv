@@ -1,0 +1,175 @@
+// BF16 multiplier with FP32 product
+
+module fsh_bf16_mul
+  import fsh_pkg::*;
+(
+    input  logic        clk,
+    input  logic        en,
+    input  logic [15:0] a,
+    input  logic [15:0] b,
+    output logic [31:0] product
+);
+
+  localparam int STAGES = 2;
+  localparam int EXP_W = 8;
+  localparam int IN_FRAC_W = 7;
+  localparam int IN_SIG_W = IN_FRAC_W + 1;
+  localparam int ZEROS_W = $clog2(IN_SIG_W + 1);
+  localparam int PROD_W = 2 * IN_SIG_W;
+  localparam int FRAC_W = 23;
+  localparam int SIG_W = FRAC_W + 1;
+  localparam int RSHIFT_MAX = SIG_W + 1;
+  localparam int FRAME_W = PROD_W + RSHIFT_MAX;
+  localparam int SHIFT_W = $clog2(FRAME_W + 1);
+  localparam int SCALE_W = EXP_W + 2;
+  localparam int BIAS = 127;
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+  localparam logic signed [SCALE_W-1:0] SCALE_MAX = SCALE_W'(EXP_MAX);
+  localparam logic signed [SCALE_W-1:0] COARSE_MIN = -SCALE_W'(RSHIFT_MAX);
+
+  typedef struct packed {
+    logic                 sign;
+    logic [EXP_W-1:0]     exponent;
+    logic [IN_FRAC_W-1:0] fraction;
+  } bf16_t;
+
+  typedef struct packed {
+    logic nan;
+    logic infinity;
+    logic zero;
+  } special_t;
+
+  typedef struct packed {
+    special_t                  special;
+    logic                      sign;
+    logic [PROD_W-1:0]         product;
+    logic signed [SCALE_W-1:0] exponent;
+    logic [SHIFT_W-1:0]        shift;
+    logic                      extra_allowed;
+  } multiply_t;
+
+  if (STAGES != BF16_MUL_STAGES) begin : g_depth_check
+    $error("fsh_bf16_mul has %0d stages, fsh_pkg expects %0d", STAGES, BF16_MUL_STAGES);
+  end
+
+  function automatic logic [ZEROS_W-1:0] leading_zeros(input logic [IN_SIG_W-1:0] value);
+    logic [ZEROS_W-1:0] count;
+    count = ZEROS_W'(IN_SIG_W);
+    for (int i = 0; i < IN_SIG_W; i++) begin
+      if (value[i]) count = ZEROS_W'(IN_SIG_W - 1 - i);
+    end
+    return count;
+  endfunction
+
+  // Stage 1: multiply significands and plan the normalizing shift
+
+  bf16_t a_value;
+  bf16_t b_value;
+  logic [IN_SIG_W-1:0] a_sig;
+  logic [IN_SIG_W-1:0] b_sig;
+  logic a_exp_max;
+  logic b_exp_max;
+  logic a_nan;
+  logic b_nan;
+  logic a_inf;
+  logic b_inf;
+  logic a_zero;
+  logic b_zero;
+  logic [EXP_W-1:0] a_exponent;
+  logic [EXP_W-1:0] b_exponent;
+  logic signed [SCALE_W-1:0] scale;
+  logic signed [SCALE_W-1:0] limit;
+  logic signed [SCALE_W-1:0] zeros;
+  logic signed [SCALE_W-1:0] coarse;
+  multiply_t multiply_d;
+  multiply_t multiply_s1;
+
+  assign a_value = a;
+  assign b_value = b;
+  assign a_sig = {a_value.exponent != '0, a_value.fraction};
+  assign b_sig = {b_value.exponent != '0, b_value.fraction};
+
+  assign a_exp_max = a_value.exponent == EXP_MAX;
+  assign b_exp_max = b_value.exponent == EXP_MAX;
+  assign a_nan = a_exp_max && a_value.fraction != '0;
+  assign b_nan = b_exp_max && b_value.fraction != '0;
+  assign a_inf = a_exp_max && a_value.fraction == '0;
+  assign b_inf = b_exp_max && b_value.fraction == '0;
+  assign a_zero = a_value.exponent == '0 && a_value.fraction == '0;
+  assign b_zero = b_value.exponent == '0 && b_value.fraction == '0;
+
+  // treat subnormals as exponent 1 without the hidden bit
+  assign a_exponent = (a_value.exponent == '0) ? EXP_W'(1) : a_value.exponent;
+  assign b_exponent = (b_value.exponent == '0) ? EXP_W'(1) : b_value.exponent;
+
+  // Scale is the biased exponent when the product's top bit is set. The
+  // product has the operands' leading zeros, or one more, so shift by their
+  // sum now and by one more bit in stage 2 if needed. Stop at exponent 1,
+  // which may mean a right shift into the subnormal range.
+  assign scale = SCALE_W'(a_exponent) + SCALE_W'(b_exponent) - SCALE_W'(BIAS - 1);
+  assign limit = scale - SCALE_W'(1);
+  assign zeros = SCALE_W'(leading_zeros(a_sig)) + SCALE_W'(leading_zeros(b_sig));
+  assign coarse = (limit < zeros) ? limit : zeros;
+
+  always_comb begin
+    multiply_d.special.nan = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
+    multiply_d.special.infinity = a_inf || b_inf;
+    multiply_d.special.zero = a_zero || b_zero;
+    multiply_d.sign = a_value.sign ^ b_value.sign;
+    multiply_d.product = a_sig * b_sig;
+    multiply_d.exponent = scale - coarse;
+    multiply_d.shift = (coarse < COARSE_MIN) ? '0 : SHIFT_W'(coarse + SCALE_W'(RSHIFT_MAX));
+    multiply_d.extra_allowed = zeros < limit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) multiply_s1 <= multiply_d;
+  end
+
+  // Stage 2: normalize and round
+
+  logic [FRAME_W-1:0] coarse_frame;
+  logic extra;
+  logic [FRAME_W-1:0] frame;
+  logic signed [SCALE_W-1:0] exponent;
+  logic overflow;
+  logic [EXP_W-1:0] exp_field;
+  logic [SIG_W-1:0] mantissa;
+  logic guard;
+  logic sticky;
+  logic round_up;
+  logic [30:0] rounded;
+  logic [31:0] product_d;
+
+  assign coarse_frame = {{RSHIFT_MAX{1'b0}}, multiply_s1.product} << multiply_s1.shift;
+  assign extra = !coarse_frame[FRAME_W-1] && multiply_s1.extra_allowed;
+  assign frame = extra ? coarse_frame << 1 : coarse_frame;
+  assign exponent = multiply_s1.exponent - SCALE_W'(extra);
+
+  assign overflow = frame[FRAME_W-1] && exponent >= SCALE_MAX;
+  assign exp_field = frame[FRAME_W-1] ? exponent[EXP_W-1:0] : '0;
+  assign mantissa = frame[FRAME_W-1-:SIG_W];
+  assign guard = frame[FRAME_W-1-SIG_W];
+  assign sticky = |frame[FRAME_W-2-SIG_W:0];
+
+  // carry out of the fraction moves into the exponent field
+  assign round_up = guard && (sticky || mantissa[0]);
+  assign rounded = {exp_field, mantissa[FRAC_W-1:0]} + 31'(round_up);
+
+  always_comb begin
+    if (multiply_s1.special.nan) begin
+      product_d = FP32_QNAN;
+    end else if (multiply_s1.special.infinity || overflow) begin
+      product_d = {multiply_s1.sign, EXP_MAX, FRAC_W'(0)};
+    end else if (multiply_s1.special.zero) begin
+      product_d = {multiply_s1.sign, 31'(0)};
+    end else begin
+      product_d = {multiply_s1.sign, rounded};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) product <= product_d;
+  end
+
+endmodule
