@@ -80,6 +80,9 @@ package fsh_pkg;
   localparam int WR_BURST_MAX = 16;
   localparam int WR_OUTSTANDING = 32;
 
+  // flatten
+  localparam int FLAT_RD_LAT = 4;
+
   // floating point
   localparam int FP_ADD_STAGES = 4;
   localparam int FP_MUL_STAGES = 3;
@@ -87,6 +90,36 @@ package fsh_pkg;
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
   localparam logic [31:0] FP32_ONE = 32'h3f80_0000;
+
+  // scratchpad
+  localparam int SPAD_RD_LAT = 4;
+
+  // interaction array
+  localparam int IA_START_DELAY = 1;
+  localparam int IA_RD_REQ_STAGES = 1;
+  localparam int IA_RD_CAPTURE_STAGES = 1;
+  localparam int IA_COL_READ_OFFSET = 1;
+  localparam int IA_FEED_STAGES = 1;
+  localparam int IA_PE_INPUT_STAGES = 1;
+  localparam int IA_BUS_STAGES = 1;
+  localparam int IA_COMBINE_STAGES = 2 * FP_ADD_STAGES;
+  localparam int IA_OUT_STAGES = 1;
+  localparam int FLAT_WR_DELAY = 2;
+
+  function automatic int ia_deskew_stages(int array_n);
+    return array_n - 1;
+  endfunction
+
+  // The sequencer's T(F) x D cycles start IA_START_DELAY after the start
+  // token, and the last of them carries the last operand, hence the minus one.
+  function automatic int ia_latency_k(int array_n);
+    return IA_START_DELAY - 1 + IA_RD_REQ_STAGES + SPAD_RD_LAT + IA_RD_CAPTURE_STAGES +
+        IA_COL_READ_OFFSET + IA_FEED_STAGES + IA_PE_INPUT_STAGES + BF16_MUL_STAGES +
+        FP_ADD_STAGES + IA_BUS_STAGES + IA_COMBINE_STAGES + ia_deskew_stages(array_n) +
+        IA_OUT_STAGES + FLAT_WR_DELAY;
+  endfunction
+
+  localparam int IA_LATENCY_K = ia_latency_k(DEFAULT_ARRAY_N);
 
   // Enumerations
   typedef enum logic [2:0] {
@@ -230,6 +263,47 @@ package fsh_pkg;
     logic [POOL_LANES*16-1:0] data;
   } pvec_t;
 
+  // Dequantizer and pooling
+  localparam int DEQ_STAGES = 1 + FP_MUL_STAGES + FP_ADD_STAGES;
+  localparam int POOL_STAGES = 2 * FP_MUL_STAGES + FP_ADD_STAGES + 2;
+  localparam int POOL_GROUPS = POOL_LANES / DIM_STEP;
+
+  typedef struct packed {
+    smeta_t             meta;
+    logic [FEAT_W-1:0]  feature;
+    fmt_e               fmt;
+    mode_e              mode;
+    logic [31:0]        recip;
+    logic               empty;
+    logic               poison;
+    err_e               err;
+    logic               first_row;
+    logic               last_row;
+    logic [CHUNK_W-1:0] chunk;
+    logic               half;
+    logic [ACC_W-1:0]   acc;
+    logic [31:0]        weight;
+  } pctl_t;
+
+  typedef struct packed {
+    pctl_t                    ctl;
+    logic [POOL_LANES*32-1:0] data;
+  } dpiece_t;
+
+  // Lanes of a chunk that hold elements below D, and one half of them for FP32
+  function automatic logic [POOL_LANES-1:0] pool_lane_mask(
+      logic [DIM_W-1:0] dim, logic [CHUNK_W-1:0] chunk, logic fp32, logic half);
+    logic [POOL_LANES-1:0] mask;
+    for (int g = 0; g < POOL_GROUPS; g++) begin
+      mask[g*DIM_STEP+:DIM_STEP] = {DIM_STEP{int'(chunk) * POOL_GROUPS + g <= int'(dim)}};
+    end
+    if (fp32) begin
+      mask &= half ? {{(POOL_LANES / 2) {1'b1}}, {(POOL_LANES / 2) {1'b0}}}
+                   : {{(POOL_LANES / 2) {1'b0}}, {(POOL_LANES / 2) {1'b1}}};
+    end
+    return mask;
+  endfunction
+
   // Error summary of one sample
   typedef struct packed {
     logic [ERR_KINDS-1:0]  errs;
@@ -244,6 +318,12 @@ package fsh_pkg;
     sstat_t stat;
   } sample_t;
 
+  // Finished sample, flatten unit to output writer
+  typedef struct packed {
+    logic    slot;
+    sample_t sample;
+  } osample_t;
+
   // Job end, output writer to command processor
   typedef struct packed {
     logic [JOB_W-1:0]     job;
@@ -254,6 +334,84 @@ package fsh_pkg;
     logic [31:0]          poisoned;
     logic [STAMP_W-1:0]   end_stamp;
   } jend_t;
+
+  // issue and reorder buffer
+  localparam int RD_PORT_W = 1;
+  localparam int RD_ID_W = 6;
+  localparam int ROB_PORT_BEATS = 512;
+  localparam int ROB_BEAT_W = $clog2(ROB_PORT_BEATS);
+  localparam int ROB_BANKS = 4;
+  localparam int ROB_BANK_W = $clog2(ROB_BANKS);
+  localparam int ROB_BANK_DEPTH = ROB_PORT_BEATS / ROB_BANKS;
+  localparam int ROB_BANK_ADDR_W = $clog2(ROB_BANK_DEPTH);
+  localparam int ROB_SLOTS = 4;
+  localparam int ROB_SLOT_W = $clog2(ROB_SLOTS);
+  localparam int ROB_BURSTS_W = 2;
+  localparam int ROB_PIECE_W = 3;
+  localparam int ROB_SB_W = 64;
+  localparam int ROW_SEQ_W = BAG_LEN_W + 4;
+  localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
+  localparam int PAGE_BEAT_W = $clog2(PAGE_BEATS);
+
+  // Row-table allocation, issuer to reorder buffer
+  typedef struct packed {
+    logic [ROB_ENTRY_W-1:0]  entry;
+    logic [RD_PORT_W-1:0]    port;
+    logic [ROB_BEAT_W-1:0]   beat;
+    logic [ROW_BEATS_W-1:0]  beats;
+    logic [REL_GRAN_W-1:0]   gran;
+    logic [ROB_BURSTS_W-1:0] bursts;
+    logic                    poison;
+    err_e                    err;
+    logic [31:0]             weight;
+  } rob_alloc_t;
+
+  // ID-table write for an accepted read address
+  typedef struct packed {
+    logic                   ctl;
+    logic [RD_ID_W-1:0]     id;
+    logic [ROB_ENTRY_W-1:0] entry;
+    logic [ROB_BEAT_W-1:0]  beat;
+    logic                   sb_en;
+    logic [ROW_BEATS_W-1:0] sb_count;
+    logic [2:0]             sb_word;
+  } rob_burst_t;
+
+  // Row-table entry and data-store space returned to the issuer
+  typedef struct packed {
+    logic                   data;
+    logic [RD_PORT_W-1:0]   port;
+    logic [ROW_BEATS_W-1:0] beats;
+  } rob_free_t;
+
+  // Selected piece before its data are read
+  typedef struct packed {
+    smeta_t                meta;
+    logic [FEAT_W-1:0]     feature;
+    fmt_e                  fmt;
+    mode_e                 mode;
+    logic [31:0]           recip;
+    logic                  empty;
+    logic                  poison;
+    err_e                  err;
+    logic                  first_row;
+    logic                  last_row;
+    logic [CHUNK_W-1:0]    chunk;
+    logic                  half;
+    logic                  last_piece;
+    logic [ACC_W-1:0]      acc;
+    logic [31:0]           weight;
+    logic [REL_GRAN_W-1:0] gran;
+  } rob_piece_t;
+
+  // Data-store read of a selected piece
+  typedef struct packed {
+    logic [RD_PORT_W-1:0]   port;
+    logic [ROB_ENTRY_W-1:0] entry;
+    logic [ROB_BEAT_W-1:0]  beat;
+    logic [1:0]             reads;
+    logic                   sb;
+  } rob_rd_t;
 
   // Helpers
   function automatic logic [ERR_KINDS-1:0] err_bit(err_e code);

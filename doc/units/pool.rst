@@ -1,0 +1,281 @@
+=============================
+Dequantizer and pooling unit
+=============================
+
+The dequantizer (``fsh_deq``) turns every row piece released by the reorder
+buffer into 64 FP32 lanes, and the pooling unit (``fsh_pool``) adds the
+pieces of each bag into its accumulators and writes every finished
+64-element chunk to the scratchpad as BF16. Together with the reorder
+buffer's release register they form one pipeline with no ready signal
+inside it. Every register of that pipeline advances only on a clock edge
+that ends a cycle in which ``pool_pipe_en`` is high (an enabled edge), so
+the spacing of pieces at release is their spacing at the adders.
+
+Lane l of a chunk always holds element 64c + l of the row, where c is the
+chunk number, in the dequantizer, in the accumulators and in the pooled
+vector.
+
+Ports
+=====
+
+``fsh_deq``
+-----------
+
+==================  =====  ============  ============================================
+Port                Dir    Type          Description
+==================  =====  ============  ============================================
+``clk``             in     1
+``rst_n``           in     1             asynchronous reset of the valid flags
+``pool_pipe_en``    in     1             common enable
+``rob_deq_valid``   in     1             piece in the release register
+``rob_deq_piece``   in     ``rel_t``     piece, three beats and the granule
+``deq_pool_valid``  out    1             registered
+``deq_pool_piece``  out    ``dpiece_t``  piece control and 64 FP32 lanes, lane l in
+                                         bits 32l to 32l + 31
+==================  =====  ============  ============================================
+
+``fsh_pool``
+------------
+
+=======================  =====  ============  =========================================
+Port                     Dir    Type          Description
+=======================  =====  ============  =========================================
+``clk``                  in     1
+``rst_n``                in     1             asynchronous reset of the control state
+``deq_pool_valid``       in     1             dequantized piece
+``deq_pool_piece``       in     ``dpiece_t``
+``pool_pipe_en``         out    1             common enable
+``pool_rob_acc_free``    out    ``NUM_ACC``   one-cycle pulse per freed accumulator
+``pool_spad_valid``      out    1             pooled chunk, held until taken
+``spad_pool_ready``      in     1
+``pool_spad_vec``        out    ``pvec_t``    lane l in bits 16l to 16l + 15
+=======================  =====  ============  =========================================
+
+``dpiece_t`` and ``pctl_t`` (the piece control, which is ``rel_t`` without
+data, scale, bias, granule and ``last_piece``) are defined in ``fsh_pkg``.
+
+Pipeline depths
+===============
+
+All depths count enabled edges. They are set in ``fsh_pkg`` as
+``DEQ_STAGES`` and ``POOL_STAGES``.
+
+==========================================  ===================  =====
+Stage                                       Depth                Value
+==========================================  ===================  =====
+Dequantizer: align, extract and widen       1                    1
+Dequantizer: scale multiply                 ``FP_MUL_STAGES``    3
+Dequantizer: bias add                       ``FP_ADD_STAGES``    4
+**Dequantizer** (``DEQ_STAGES``)                                 **8**
+Pool: weight multiply or plain delay        ``FP_MUL_STAGES``    3
+Pool: adder loop                            ``FP_ADD_STAGES``    4
+Pool: accumulator read                      1                    1
+Pool: mean multiply or accumulator hold     ``FP_MUL_STAGES``    3
+Pool: output register                       1                    1
+**Pooling unit** (``POOL_STAGES``)                               **12**
+==========================================  ===================  =====
+
+A piece that sits in the release register in an enabled cycle appears on
+``deq_pool_valid`` after ``DEQ_STAGES`` enabled edges. If it completes a
+chunk, that chunk is in the output register (``pool_spad_valid``) after
+another ``POOL_STAGES`` enabled edges, 20 in all. Every piece takes the same
+path whatever its format and mode, so chunks leave in the order in which
+their completing pieces were released, and at most one leaves per cycle.
+
+Dequantizer
+===========
+
+``rob_deq_piece.data`` holds three beats, beat 0 in bits 0 to 511, and byte
+k of a beat in bits 8k + 7 to 8k. The piece starts at byte 16 x ``gran`` of
+this window, and the dequantizer takes the 128 bytes from there.
+
+======  ========  =========================================  ===============
+Format  Elements  Lane l reads                               Lanes written
+======  ========  =========================================  ===============
+FP32    32        bytes 4(l mod 32) to 4(l mod 32) + 3       0 to 31 for
+                                                             half 0, 32 to
+                                                             63 for half 1
+FP16    64        bytes 2l and 2l + 1                        0 to 63
+BF16    64        bytes 2l and 2l + 1                        0 to 63
+INT8    64        byte l                                     0 to 63
+INT4    64        bits 4l to 4l + 3 (byte l/2, low nibble    0 to 63
+                  for even l)
+======  ========  =========================================  ===============
+
+FP16 and BF16 are widened by ``fsh_fp16_to_fp32`` and ``fsh_bf16_to_fp32``,
+and a quantized value q by ``fsh_u8_to_fp32`` (an INT4 value is padded to
+eight bits). Every lane then passes one ``fsh_fp32_mul`` and one
+``fsh_fp32_add``. A quantized lane computes ``fp32(fp32(scale * q) + bias)``.
+A float lane computes ``x * 1.0 + (-0.0)``, which returns x exactly, with
+subnormals kept and any NaN made canonical, so every format has the same
+depth without a separate delay line.
+
+Lanes at or above D in a partial last chunk, and the other half of an FP32
+piece, are forced to zero at the input. Their outputs carry no meaning, and
+the pooling unit never writes them into an accumulator or onto the output.
+
+Pooling unit
+============
+
+Weighted term
+-------------
+
+In weighted-sum mode a piece with rows enters the weight multiplier and
+forms ``fp32(w * v)``. Pieces of other modes, and empty pieces, pass a
+delay line of the same depth.
+
+Accumulators and the adder loop
+-------------------------------
+
+The unit holds ``NUM_ACC`` accumulators of 64 FP32 lanes. A piece adds into
+the lanes of its chunk, or of its half for FP32, of accumulator ``acc``,
+which the reorder buffer allocated. Each of the 64 lanes has one
+``fsh_fp32_add``. Its first operand is the accumulator lane and its second
+the term. The sum is written back when the piece leaves the loop,
+``FP_ADD_STAGES`` enabled edges later.
+
+Two pieces into the same lanes of one accumulator must reach the pool input
+at least ``FP_ADD_STAGES`` enabled cycles apart. At exactly that spacing the
+later piece takes the earlier sum from the adder output, in the cycle before
+it is written back.
+
+The first row of a bag adds -0.0 to its term instead of the accumulator.
+This returns every value exactly, -0.0 included, so the accumulator starts
+as ``t_0`` with no extra stage.
+
+Each accumulator also keeps the bag it belongs to (job, serial and feature),
+a poison flag and an error code. Every piece with rows sets the poison flag
+when it is poisoned and keeps the lowest non-zero error code.
+
+Chunk completion
+----------------
+
+A chunk is complete when the piece of the bag's last row leaves the loop.
+An FP32 chunk with two halves is complete when the second of its two
+last-row pieces leaves, in either order. An FP32 chunk with only half 0
+below D completes with that half. An empty piece completes its chunk at
+once and touches no accumulator.
+
+One enabled edge later the completed chunk is read from its accumulator. In
+mean mode this read feeds the weight multiplier with ``r``. The reorder
+buffer never holds accumulators for mean and weighted-sum bags at the same
+time, and empty pieces never use the multiplier, so a weighted piece and a
+mean chunk never need it in the same cycle. The pooling checker asserts
+this. In other modes the chunk stays in its accumulator, which nothing
+writes until it is freed, and it is read again at the output stage.
+
+Output
+------
+
+``FP_MUL_STAGES`` enabled edges after the read, the output stage takes the
+product in mean mode, or the accumulator otherwise, and rounds it to BF16
+with ``fsh_fp32_to_bf16``. The result is registered in ``pool_spad_vec``.
+
+=====================  ======================================================
+Field                  Value
+=====================  ======================================================
+``meta``, ``feature``  from the pieces
+``chunk``              chunk number c
+``last_chunk``         set when c = C - 1, where C = ceil(D/64)
+``poison``             any piece of the chunk poisoned, or the empty bag
+                       poisoned
+``err``                lowest non-zero error code of the chunk's pieces
+``data``               BF16 sum for lanes below D, 0x7FC0 when poisoned,
+                       +0.0 for an empty bag, +0.0 in every lane at or
+                       above D
+=====================  ======================================================
+
+Chunks of one bag leave in chunk order when the reorder buffer releases the
+pieces of the last row in chunk order, as the scratchpad requires.
+
+Accumulator free
+----------------
+
+When the scratchpad accepts the last chunk of a bag with rows, the unit
+clears the state of every accumulator that belongs to that bag and pulses
+their bits of ``pool_rob_acc_free`` for exactly one cycle, the cycle after
+the acceptance. An empty bag frees nothing. The unit identifies a bag by
+job, serial and feature, so bags that hold accumulators at the same time
+must differ in at least one of them. The scratchpad slot rule keeps the
+serials of open bags apart.
+
+Common enable
+=============
+
+``pool_pipe_en`` is ``!(pool_spad_valid && !spad_pool_ready)``.
+
+* It is low in exactly the cycles in which the output register holds a
+  chunk that the scratchpad does not accept.
+* In such a cycle every register of the release register, the dequantizer
+  and the pooling unit keeps its value, including the accumulators and the
+  stages inside the floating-point primitives.
+* In a cycle in which the scratchpad accepts a chunk, ``pool_pipe_en`` is
+  high, so the next chunk, or an empty slot, enters the output register at
+  the same edge. A stream of chunks therefore leaves at one per cycle while
+  ``spad_pool_ready`` stays high.
+* ``pool_rob_acc_free`` and the clearing of accumulator state are not gated
+  by the enable.
+
+The enable is one gate after the ``pool_spad_valid`` flop and
+``spad_pool_ready``. The scratchpad must drive ``spad_pool_ready`` from a few
+gates after its own flops, so that most of the 2.5 ns cycle is left for the
+buffer tree that carries the enable to every flop of the pipeline.
+
+Resources
+=========
+
+=================================  ========================================
+Item                               Count
+=================================  ========================================
+``fsh_fp32_mul``                   64 in the dequantizer, 64 in the pool
+``fsh_fp32_add``                   64 in the dequantizer, 64 in the pool
+Accumulator flops                  4 x 64 x 32
+Plain-term delay flops             ``FP_MUL_STAGES`` x 64 x 32
+=================================  ========================================
+
+Verification
+============
+
+``make test-pool`` builds the dequantizer and the pooling unit with their
+checkers, writes the vectors of two seeds with ``pool_ref.py`` and runs the
+testbench on each. The testbench plays the release register. It admits bags
+in order when enough accumulators are free and no bag of the other
+multiplier mode holds any, releases their pieces round robin at the
+minimum spacing or later, with random gaps, and frees accumulators on
+``pool_rob_acc_free``. ``spad_pool_ready`` follows random and bursty
+patterns. Every dequantized piece is compared lane by lane with the
+converted row, and every chunk with the reference.
+
+The reference model computes, in NumPy float32, the dequantized values,
+the weighted terms, the sums in index-list order and the mean, rounds with
+ml_dtypes BF16 and replaces every NaN by the canonical one.
+
+================  ==========================================================
+Phase             Contents
+================  ==========================================================
+corners           every FP16 and BF16 encoding, INT8 and INT4 values 0 to
+                  255 and 0 to 15 under special scales and biases, FP32
+                  special values, and -0.0 rows in every format and mode
+sweep             every D from 16 to 256 in steps of 16 in sum, mean and
+                  weighted-sum mode, every format in every job, dense
+                  feature 0 as a one-row sum bag, empty and poisoned bags
+random            80 jobs of random D, mode, features and bag lengths,
+                  weighted to small D
+================  ==========================================================
+
+The testbench fails unless it has seen four bags interleaved at D up to 64,
+two at D up to 128, pieces at exactly the minimum spacing, stalls of the
+common enable, poisoned bags, empty bags in every mode, and every granule
+in every format.
+
+=====================  ======================================================
+Checker                Assertions
+=====================  ======================================================
+``fsh_deq_chk``        fixed depth of valid and control, hold while the
+                       enable is low, legal format, chunk and half, canonical
+                       NaN only
+``fsh_pool_chk``       enable equation, output held while stalled, loop
+                       spacing per accumulator half, shared multiplier,
+                       accumulator ownership, frees only of owned
+                       accumulators, last chunk of a bag written last
+=====================  ======================================================

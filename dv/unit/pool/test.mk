@@ -1,0 +1,38 @@
+# Dequantizer and pooling unit
+
+TESTS += pool
+
+POOL_DIR   := dv/unit/pool
+POOL_BUILD := $(BUILD)/pool
+POOL_SEEDS := 1 2
+POOL_RTL   := rtl/fsh_pkg.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_mul.sv rtl/fsh_fp16_to_fp32.sv \
+              rtl/fsh_bf16_to_fp32.sv rtl/fsh_u8_to_fp32.sv rtl/fsh_fp32_to_bf16.sv \
+              rtl/fsh_deq.sv rtl/fsh_pool.sv
+POOL_CHK   := dv/chk/fsh_deq_chk.sv dv/chk/fsh_pool_chk.sv
+POOL_TB    := $(POOL_DIR)/tb_pool.sv
+
+.PHONY: test-pool
+test-pool:
+	@mkdir -p $(POOL_BUILD)
+	@for seed in $(POOL_SEEDS); do \
+	  echo "pool: writing reference vectors for seed $$seed"; \
+	  $(PYTHON) $(POOL_DIR)/pool_ref.py --seed $$seed --out $(POOL_BUILD)/vectors_$$seed.txt || \
+	    { echo "FAIL pool: reference model, seed $$seed"; exit 1; }; \
+	done
+	@echo "pool: building"
+	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_pool \
+	  -Mdir $(POOL_BUILD)/obj -o tb_pool $(POOL_RTL) $(POOL_CHK) $(POOL_TB) \
+	  > $(POOL_BUILD)/build.log 2>&1 || \
+	  { cat $(POOL_BUILD)/build.log; echo "FAIL pool: build"; exit 1; }
+	@for seed in $(POOL_SEEDS); do \
+	  echo "pool: running seed $$seed"; \
+	  { $(POOL_BUILD)/obj/tb_pool $(VLT_RUN) +verilator+seed+$$seed \
+	      +vectors=$(POOL_BUILD)/vectors_$$seed.txt; \
+	    echo $$? > $(POOL_BUILD)/run_$$seed.rc; } 2>&1 | tee $(POOL_BUILD)/run_$$seed.log; \
+	  if [ "$$(cat $(POOL_BUILD)/run_$$seed.rc)" != 0 ] || \
+	     ! grep -q '^PASS pool' $(POOL_BUILD)/run_$$seed.log || \
+	     grep -q '^ERROR\|^%Error\|Assertion failed' $(POOL_BUILD)/run_$$seed.log; then \
+	    echo "FAIL pool: seed $$seed"; exit 1; \
+	  fi; \
+	done
+	@echo "PASS pool"

@@ -1,0 +1,177 @@
+// Dequantizer
+
+module fsh_deq
+  import fsh_pkg::*;
+(
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    pool_pipe_en,
+    input  logic    rob_deq_valid,
+    // last_piece serves the reorder buffer only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rel_t    rob_deq_piece,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    deq_pool_valid,
+    output dpiece_t deq_pool_piece
+);
+
+  localparam int LANES = POOL_LANES;
+  localparam int HALF_LANES = LANES / 2;
+  localparam int GRAN_BITS = 128;
+  localparam int WINDOW_BITS = LANES * 16;
+  localparam int DEPTH = FP_MUL_STAGES + FP_ADD_STAGES;
+  localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
+
+  typedef logic [LANES-1:0][31:0] lanes_t;
+
+  typedef struct packed {
+    pctl_t       ctl;
+    logic [31:0] bias;
+  } stage_t;
+
+  logic en;
+
+  assign en = pool_pipe_en;
+
+  // Align, extract and widen
+
+  logic [WINDOW_BITS-1:0] window;
+  logic [LANES-1:0] lane_mask;
+  logic quantized;
+  lanes_t element_d;
+  pctl_t ctl_d;
+
+  assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
+  assign quantized = rob_deq_piece.fmt == FMT_INT8 || rob_deq_piece.fmt == FMT_INT4;
+  assign lane_mask = pool_lane_mask(
+      rob_deq_piece.meta.dim, rob_deq_piece.chunk, rob_deq_piece.fmt == FMT_FP32, rob_deq_piece.half
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [15:0] half_word;
+    logic [ 7:0] quant;
+    logic [31:0] from_fp16;
+    logic [31:0] from_bf16;
+    logic [31:0] from_int;
+
+    // INT4 element 2k is the low nibble of byte k, so element l sits at bit 4l
+    assign half_word = window[16*lane+:16];
+    assign quant = (rob_deq_piece.fmt == FMT_INT4) ? {4'h0, window[4*lane+:4]} : window[8*lane+:8];
+
+    fsh_fp16_to_fp32 u_fp16 (
+        .fp16(half_word),
+        .fp32(from_fp16)
+    );
+
+    fsh_bf16_to_fp32 u_bf16 (
+        .bf16(half_word),
+        .fp32(from_bf16)
+    );
+
+    fsh_u8_to_fp32 u_int (
+        .value(quant),
+        .fp32 (from_int)
+    );
+
+    // An FP32 piece fills the lanes of its own half
+    always_comb begin
+      unique case (rob_deq_piece.fmt)
+        FMT_FP32: element_d[lane] = window[32*(lane%HALF_LANES)+:32];
+        FMT_FP16: element_d[lane] = from_fp16;
+        FMT_BF16: element_d[lane] = from_bf16;
+        default:  element_d[lane] = from_int;
+      endcase
+      if (!lane_mask[lane]) element_d[lane] = '0;
+    end
+  end
+
+  always_comb begin
+    ctl_d.meta = rob_deq_piece.meta;
+    ctl_d.feature = rob_deq_piece.feature;
+    ctl_d.fmt = rob_deq_piece.fmt;
+    ctl_d.mode = rob_deq_piece.mode;
+    ctl_d.recip = rob_deq_piece.recip;
+    ctl_d.empty = rob_deq_piece.empty;
+    ctl_d.poison = rob_deq_piece.poison;
+    ctl_d.err = rob_deq_piece.err;
+    ctl_d.first_row = rob_deq_piece.first_row;
+    ctl_d.last_row = rob_deq_piece.last_row;
+    ctl_d.chunk = rob_deq_piece.chunk;
+    ctl_d.half = rob_deq_piece.half;
+    ctl_d.acc = rob_deq_piece.acc;
+    ctl_d.weight = rob_deq_piece.weight;
+  end
+
+  logic valid_s1;
+  pctl_t ctl_s1;
+  logic [31:0] scale_s1;
+  logic [31:0] bias_s1;
+  lanes_t element_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else if (en) begin
+      valid_s1 <= rob_deq_valid;
+    end
+  end
+
+  // Float formats pass through as x * 1.0 + (-0.0), which is exact and
+  // gives every format the same depth.
+  always_ff @(posedge clk) begin
+    if (en) begin
+      ctl_s1 <= ctl_d;
+      scale_s1 <= quantized ? rob_deq_piece.scale : FP32_ONE;
+      bias_s1 <= quantized ? rob_deq_piece.bias : FP32_NEG_ZERO;
+      element_s1 <= element_d;
+    end
+  end
+
+  // Apply scale and bias
+
+  lanes_t product;
+  lanes_t value;
+  logic [DEPTH-1:0] valid_q;
+  stage_t stage_q[DEPTH];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_arith
+    fsh_fp32_mul u_scale (
+        .clk    (clk),
+        .en     (en),
+        .a      (element_s1[lane]),
+        .b      (scale_s1),
+        .product(product[lane])
+    );
+
+    fsh_fp32_add u_bias (
+        .clk(clk),
+        .en (en),
+        .a  (product[lane]),
+        .b  (stage_q[FP_MUL_STAGES-1].bias),
+        .sum(value[lane])
+    );
+  end
+
+  // Carry the piece alongside
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (en) begin
+      valid_q <= {valid_q[DEPTH-2:0], valid_s1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      stage_q[0] <= '{ctl: ctl_s1, bias: bias_s1};
+      for (int i = 1; i < DEPTH; i++) begin
+        stage_q[i] <= stage_q[i-1];
+      end
+    end
+  end
+
+  assign deq_pool_valid = valid_q[DEPTH-1];
+  assign deq_pool_piece = '{ctl: stage_q[DEPTH-1].ctl, data: value};
+
+endmodule
