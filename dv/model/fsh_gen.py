@@ -1,0 +1,490 @@
+#!/usr/bin/env python3
+# Feshie-EMB test case generator
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fsh_model as fm  # noqa: E402
+
+RESP_CODES = {"slverr": fm.RESP_SLVERR, "decerr": fm.RESP_DECERR}
+
+DEFAULT_TIMING = {
+    "rd_latency": [4, 40],
+    "ar_stall": 10,
+    "r_gap": 10,
+    "interleave": 50,
+    "aw_stall": 10,
+    "w_stall": 10,
+    "b_latency": [2, 20],
+}
+
+
+def parse_int(value):
+    if isinstance(value, str):
+        return int(value, 0)
+    return int(value)
+
+
+# Value generation
+
+def random_f32(rng, count, kind):
+    if kind == "int":
+        return rng.integers(-4, 5, count).astype(np.float32)
+    values = rng.standard_normal(count).astype(np.float32)
+    if kind == "special":
+        specials = np.array([0.0, -0.0, np.inf, -np.inf, np.nan, 1e-40, -3e-39, 1e-45, 3.0e38, -3.0e38,
+                             65504.0, 6e-8, 1.0, -1.0], dtype=np.float32)
+        pick = rng.random(count) < 0.08
+        values[pick] = rng.choice(specials, pick.sum())
+        odd_nan = rng.random(count) < 0.01
+        values[odd_nan] = fm.bits_f32(np.full(odd_nan.sum(), 0xFFA00001, dtype=np.uint32))
+    return values
+
+
+def encode_rows(rng, fmt, dim, rows, kind):
+    """Random table contents as bytes, one row per pitch."""
+    pitch = fm.row_pitch(fmt, dim)
+    out = bytearray(rng.integers(0, 256, rows * pitch, dtype=np.uint8).tobytes())
+    for r in range(rows):
+        base = r * pitch
+        if fmt == fm.FMT_FP32:
+            data = random_f32(rng, dim, kind).astype("<f4").tobytes()
+        elif fmt == fm.FMT_FP16:
+            data = random_f32(rng, dim, kind).astype("<f2").tobytes()
+        elif fmt == fm.FMT_BF16:
+            data = fm.f32_to_bf16_bits(random_f32(rng, dim, kind)).astype("<u2").tobytes()
+            if kind == "special":
+                raw = np.frombuffer(data, dtype="<u2").copy()
+                raw[rng.random(dim) < 0.02] = 0xFFC1
+                data = raw.tobytes()
+        else:
+            top = 256 if fmt == fm.FMT_INT8 else 16
+            quant = rng.integers(0, top, dim).astype(np.uint8)
+            if kind == "int":
+                scale, bias = np.float32(0.5), np.float32(-1.0)
+            else:
+                scale = np.float32(rng.standard_normal() * (0.02 if top == 256 else 0.3))
+                bias = np.float32(rng.standard_normal())
+            if fmt == fm.FMT_INT4:
+                quant = (quant[0::2] | (quant[1::2] << 4)).astype(np.uint8)
+            data = quant.tobytes() + np.array([scale, bias], dtype="<f4").tobytes()
+        out[base:base + len(data)] = data
+    return bytes(out)
+
+
+# Memory layout
+
+class Layout:
+    def __init__(self, rng, base):
+        self.rng = rng
+        self.next = base
+
+    def alloc(self, size, spread=True):
+        gap = int(self.rng.integers(0, 40)) * fm.BEAT_BYTES if spread else 0
+        addr = fm.round_up(self.next + gap, fm.BEAT_BYTES)
+        self.next = addr + max(size, 1)
+        return addr
+
+
+class CaseBuilder:
+    def __init__(self, case, build, seed):
+        self.case = case
+        self.build = build
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.mem = fm.Memory()
+        self.layout = Layout(self.rng, parse_int(case.get("base", 0x3_4000_0000)) + int(self.rng.integers(0, 64)) * 64)
+        self.jobs = []
+        self.pending_write_errors = []
+
+    def put(self, addr, data):
+        self.mem.map_region(addr, len(data), self.rng)
+        self.mem.write(addr, data)
+
+    def fill_reserved(self, data, spans):
+        """Random bytes in reserved fields, which the engine ignores."""
+        data = bytearray(data)
+        for low, high in spans:
+            data[low:high] = self.rng.integers(0, 256, high - low, dtype=np.uint8).tobytes()
+        return bytes(data)
+
+    def build_case(self):
+        jobs = self.case["jobs"]
+        ring_size = parse_int(self.case.get("ring_size", len(jobs) + 1))
+        if ring_size <= len(jobs):
+            raise ValueError("ring_size must exceed the number of jobs")
+        self.ring_base = self.layout.alloc(ring_size * fm.DESC_BYTES)
+        self.ring_size = ring_size
+        self.mem.map_region(self.ring_base, ring_size * fm.DESC_BYTES, self.rng)
+        for k, job in enumerate(jobs):
+            self.jobs.append(self.build_job(k, job))
+        for k, job in enumerate(jobs):
+            self.inject_errors(self.jobs[k], job.get("errors", []))
+
+    def build_job(self, number, spec):
+        rng = self.rng
+        kind = spec.get("values", self.case.get("values", "normal"))
+        batch = parse_int(spec.get("batch", 1))
+        dim = parse_int(spec.get("dim", 16))
+        mode = fm.MODE_NAMES[spec.get("mode", "sum")]
+        idx64 = bool(spec.get("idx64", False))
+        width = 8 if idx64 else 4
+        flags = mode
+        flags |= fm.FLAG_IDX64 if idx64 else 0
+        flags |= fm.FLAG_OUT_BF16 if spec.get("out_bf16", False) else 0
+        flags |= fm.FLAG_DENSE_FIRST if spec.get("dense_first", False) else 0
+        flags |= fm.FLAG_DENSE_BF16 if spec.get("dense_bf16", False) else 0
+        info = {"number": number, "width": width, "tables": []}
+
+        # Dense matrix
+        dense_size = 2 if flags & fm.FLAG_DENSE_BF16 else 4
+        dense = random_f32(rng, batch * dim, spec.get("dense_values", kind))
+        if dense_size == 2:
+            dense_bytes = fm.f32_to_bf16_bits(dense).astype("<u2").tobytes()
+        else:
+            dense_bytes = dense.astype("<f4").tobytes()
+        dense_addr = self.layout.alloc(len(dense_bytes))
+        self.put(dense_addr, dense_bytes)
+        info["dense_addr"] = dense_addr
+        info["dense_size"] = dense_size
+        info["dim"] = dim
+
+        # Tables with their lists
+        entries = []
+        for t, tspec in enumerate(spec["tables"]):
+            entries.append(self.build_table(tspec, info, batch, dim, mode, width, kind))
+
+        table_addr = self.layout.alloc(len(entries) * fm.TABLE_ENTRY_BYTES)
+        self.put(table_addr, b"".join(self.fill_reserved(fm.pack_table_entry(e), fm.TABLE_RESERVED)
+                                      for e in entries))
+        info["table_addr"] = table_addr
+
+        # Output area, written only
+        features = len(entries) + 1
+        pitch = fm.output_pitch(features, dim, bool(flags & fm.FLAG_DENSE_FIRST), bool(flags & fm.FLAG_OUT_BF16))
+        out_addr = self.layout.alloc(batch * pitch)
+        info["out_addr"] = out_addr
+
+        # Descriptor, with raw overrides for invalid-descriptor cases
+        desc = fm.Descriptor(tag=parse_int(spec.get("tag", 0x1000 + number)), batch=batch, tables=len(entries),
+                             flags=flags, dim=dim, dense_addr=dense_addr, out_addr=out_addr, table_addr=table_addr)
+        for name, value in spec.get("desc", {}).items():
+            setattr(desc, name, parse_int(value))
+        desc_addr = self.ring_base + number * fm.DESC_BYTES
+        self.mem.write(desc_addr, self.fill_reserved(fm.pack_descriptor(desc), fm.DESC_RESERVED))
+        info["desc_addr"] = desc_addr
+        return info
+
+    def build_table(self, tspec, info, batch, dim, mode, width, kind):
+        rng = self.rng
+        fmt = fm.FORMAT_NAMES[tspec.get("format", "fp32")]
+        tinfo = {"format": fmt}
+        same = tspec.get("same_as")
+        if same is not None:
+            other = info["tables"][same - 1]
+            base, rows, fmt = other["base"], other["rows"], other["format"]
+            tinfo["format"] = fmt
+        else:
+            rows = parse_int(tspec.get("rows", 64))
+            base = self.layout.alloc(rows * fm.row_pitch(fmt, dim))
+            self.put(base, encode_rows(rng, fmt, dim, rows, tspec.get("values", kind)))
+        tinfo["base"] = base
+        tinfo["rows"] = rows
+        tinfo["pitch"] = fm.row_pitch(fmt, dim)
+
+        # Bags as index lists
+        if "bags" in tspec:
+            bags = [[parse_int(i) for i in bag] for bag in tspec["bags"]]
+        else:
+            if "bag_lengths" in tspec:
+                lengths = [parse_int(n) for n in tspec["bag_lengths"]]
+            else:
+                low, high = tspec.get("bag_len", [0, 8])
+                lengths = [int(rng.integers(low, high + 1)) for _ in range(batch)]
+            bags = [list(rng.integers(0, max(rows, 1), n)) for n in lengths]
+        if len(bags) != batch:
+            raise ValueError("a table needs one bag per sample")
+        indices = [i for bag in bags for i in bag]
+        if "indices" in tspec:
+            indices = [parse_int(i) for i in tspec["indices"]]
+        offsets = [0]
+        for bag in bags:
+            offsets.append(offsets[-1] + len(bag))
+        if "offsets" in tspec:
+            offsets = [parse_int(o) for o in tspec["offsets"]]
+
+        # Lists in memory
+        mask = (1 << (8 * width)) - 1
+        offset_bytes = b"".join((o & mask).to_bytes(width, "little") for o in offsets)
+        offset_addr = self.layout.alloc(len(offset_bytes))
+        self.put(offset_addr, offset_bytes)
+        index_bytes = b"".join((int(i) & mask).to_bytes(width, "little") for i in indices)
+        index_addr = self.layout.alloc(len(index_bytes))
+        if index_bytes:
+            self.put(index_addr, index_bytes)
+        weight_addr = 0
+        if mode == fm.MODE_WSUM or "weights" in tspec:
+            if "weights" in tspec:
+                weights = np.array([float(w) for w in tspec["weights"]], dtype=np.float32)
+            else:
+                weights = random_f32(rng, len(indices), tspec.get("weight_values", kind))
+            weight_bytes = weights.astype("<f4").tobytes()
+            weight_addr = self.layout.alloc(len(weight_bytes))
+            if weight_bytes:
+                self.put(weight_addr, weight_bytes)
+        tinfo.update(offset_addr=offset_addr, index_addr=index_addr, weight_addr=weight_addr)
+        info["tables"].append(tinfo)
+
+        entry = fm.TableEntry(base=base, rows=rows, fmt=fmt, dim=dim, index_addr=index_addr,
+                              offset_addr=offset_addr, weight_addr=weight_addr)
+        for name, value in tspec.get("entry", {}).items():
+            setattr(entry, "fmt" if name == "format" else name, parse_int(value))
+        return entry
+
+    def inject_errors(self, info, errors):
+        for err in errors:
+            kind = err["kind"]
+            resp = RESP_CODES[err.get("resp", "slverr").lower()]
+            beat = parse_int(err.get("beat", 0))
+            table = info["tables"][parse_int(err["table"]) - 1] if "table" in err else None
+            if kind == "desc":
+                addr = info["desc_addr"]
+            elif kind == "table_array":
+                addr = info["table_addr"] + (parse_int(err["table"]) - 1) * fm.TABLE_ENTRY_BYTES
+            elif kind == "offset":
+                addr = table["offset_addr"] + parse_int(err["entry"]) * info["width"]
+            elif kind == "index":
+                addr = table["index_addr"] + parse_int(err["pos"]) * info["width"]
+            elif kind == "weight":
+                addr = table["weight_addr"] + parse_int(err["pos"]) * 4
+            elif kind == "row":
+                addr = table["base"] + parse_int(err["row"]) * table["pitch"] + beat * fm.BEAT_BYTES
+            elif kind == "dense":
+                addr = info["dense_addr"] + parse_int(err["sample"]) * info["dim"] * info["dense_size"]
+                addr += beat * fm.BEAT_BYTES
+            elif kind == "write":
+                self.pending_write_errors.append((info, parse_int(err["sample"]), beat, resp))
+                continue
+            else:
+                raise ValueError(f"unknown error kind {kind}")
+            self.mem.rd_err[addr & ~(fm.BEAT_BYTES - 1)] = resp
+
+
+# Random cases
+
+def pick_features(rng, build):
+    edges = [2, 3, build.f_max, build.array_n, build.array_n + 1, build.array_n - 1, 2 * build.array_n + 1]
+    edges = [f for f in edges if 2 <= f <= build.f_max]
+    if rng.random() < 0.3:
+        return int(rng.choice(edges))
+    if rng.random() < 0.5:
+        return int(rng.integers(2, min(build.f_max, 12) + 1))
+    return int(rng.integers(2, build.f_max + 1))
+
+
+def random_case(seed, build, jobs, budget):
+    rng = np.random.default_rng(seed + 1000003)
+    case = {"description": f"random sum jobs from seed {seed}", "jobs": []}
+    lat_min = int(rng.integers(1, 30))
+    case["timing"] = {
+        "rd_latency": [lat_min, lat_min + int(rng.integers(0, 170))],
+        "ar_stall": int(rng.integers(0, 30)),
+        "r_gap": int(rng.integers(0, 30)),
+        "interleave": int(rng.integers(0, 101)),
+        "aw_stall": int(rng.integers(0, 30)),
+        "w_stall": int(rng.integers(0, 30)),
+        "b_latency": [1, 1 + int(rng.integers(0, 60))],
+    }
+    job_budget = budget // jobs
+
+    # The first job of each seed takes one of the edge shapes in turn
+    n = build.array_n
+    edges = [(build.f_max, build.d_max), (2, build.d_max), (n + 1, 16), (build.f_max, 16),
+             (min(2 * n + 1, build.f_max), 64), (n, build.d_max)]
+    for number in range(jobs):
+        dim = 16 * int(rng.integers(1, build.d_max // 16 + 1))
+        features = pick_features(rng, build)
+        if number == 0:
+            features, dim = edges[(seed - 1) % len(edges)]
+        batch = int(rng.integers(1, 5))
+        longest = int(rng.choice([0, 1, 2, 4, 8, 16, 64], p=[0.04, 0.16, 0.16, 0.16, 0.16, 0.16, 0.16]))
+        formats = [str(rng.choice(["fp32", "fp16", "bf16"])) for _ in range(features - 1)]
+        pool = []
+        tables = []
+        for t, fmt in enumerate(formats):
+            # Share table contents between features to keep the image small
+            share = [k for k in pool if formats[k] == fmt]
+            if share and rng.random() < 0.6:
+                tspec = {"format": fmt, "same_as": int(rng.choice(share)) + 1}
+            else:
+                pitch = fm.row_pitch(fm.FORMAT_NAMES[fmt], dim)
+                rows = int(rng.integers(1, max(2, min(512, 65536 // pitch)) + 1))
+                tspec = {"format": fmt, "rows": rows}
+                pool.append(t)
+            tspec["bag_len"] = [0, longest]
+            tables.append(tspec)
+        job = {
+            "tag": int(rng.integers(0, 1 << 32)),
+            "batch": batch,
+            "dim": dim,
+            "mode": "sum",
+            "idx64": bool(rng.random() < 0.3),
+            "out_bf16": bool(rng.random() < 0.5),
+            "dense_first": bool(rng.random() < 0.5),
+            "dense_bf16": bool(rng.random() < 0.5),
+            "tables": tables,
+        }
+
+        # Keep the gathered beats within the budget
+        row_beats = max(1, 4 * dim // fm.BEAT_BYTES + 1)
+        while longest > 0 and batch * (features - 1) * longest / 2 * row_beats > job_budget:
+            longest //= 2
+            for tspec in tables:
+                tspec["bag_len"] = [0, longest]
+        case["jobs"].append(job)
+    return case
+
+
+# Output files
+
+def beat_hex(data):
+    return bytes(data)[::-1].hex()
+
+
+def write_outputs(out_dir, builder, results, timing, doorbells):
+    build = builder.build
+    mem = builder.mem
+    os.makedirs(out_dir, exist_ok=True)
+
+    with open(os.path.join(out_dir, "mem.hex"), "w") as f:
+        for addr in sorted(mem.beats):
+            f.write(f"{addr:012x} {beat_hex(mem.beats[addr])}\n")
+    with open(os.path.join(out_dir, "rd_err.txt"), "w") as f:
+        for addr in sorted(mem.rd_err):
+            f.write(f"{addr:012x} {mem.rd_err[addr]}\n")
+    with open(os.path.join(out_dir, "wr_err.txt"), "w") as f:
+        for addr in sorted(mem.wr_err):
+            f.write(f"{addr:012x} {mem.wr_err[addr]}\n")
+
+    expected = []
+    for result in results:
+        expected.extend(result.output_beats())
+    expected.sort()
+    with open(os.path.join(out_dir, "expect.hex"), "w") as f:
+        for addr, data in expected:
+            f.write(f"{addr:012x} {beat_hex(data)}\n")
+    with open(os.path.join(out_dir, "cq.txt"), "w") as f:
+        for result in results:
+            f.write(result.completion.line() + "\n")
+
+    with open(os.path.join(out_dir, "config.txt"), "w") as f:
+        f.write(f"seed {builder.seed}\n")
+        f.write(f"build {build.num_rd_ports} {build.ids_per_port} {build.array_n} {build.d_max} {build.f_max}\n")
+        f.write(f"ring {builder.ring_base:012x} {builder.ring_size} {len(results)}\n")
+        f.write(f"doorbells {len(doorbells)} {' '.join(str(d) for d in doorbells)}\n")
+        lat = timing["rd_latency"]
+        f.write(f"rd_timing {lat[0]} {lat[1]} {timing['ar_stall']} {timing['r_gap']} {timing['interleave']}\n")
+        blat = timing["b_latency"]
+        f.write(f"wr_timing {timing['aw_stall']} {timing['w_stall']} {blat[0]} {blat[1]}\n")
+        for k, result in enumerate(results):
+            desc = result.desc
+            if result.rejected or desc is None:
+                f.write(f"job {k} {result.desc_addr:012x} 000000000000 0 0 0 0 0 0 0\n")
+                continue
+            esize = 2 if desc.out_bf16 else 4
+            elems = fm.output_elements(desc.features, desc.dim, desc.dense_first)
+            f.write(f"job {k} {result.desc_addr:012x} {desc.out_addr:012x} {result.out_pitch} {desc.batch} "
+                    f"{esize} {elems} {desc.features} {desc.dim} {int(desc.dense_first)}\n")
+        f.write("end\n")
+
+    with open(os.path.join(out_dir, "summary.txt"), "w") as f:
+        for k, result in enumerate(results):
+            c = result.completion
+            desc = result.desc
+            shape = "descriptor unreadable" if desc is None else (
+                f"B {desc.batch} F {desc.features} D {desc.dim} mode {desc.mode} flags 0x{desc.flags:02x}")
+            f.write(f"job {k} tag 0x{c.tag:08x} {shape} errors 0x{c.errors:02x} first {c.code} "
+                    f"poisoned {c.poisoned}\n")
+
+
+def run_case(case, build, seed):
+    """Lay out a case in memory and run the model over its ring."""
+    builder = CaseBuilder(case, build, seed)
+    builder.build_case()
+    engine = fm.Engine(builder.mem, build)
+    results = engine.run_ring(builder.ring_base, builder.ring_size, len(case["jobs"]))
+
+    # Write errors need the output layout, so they go in after a first pass
+    if builder.pending_write_errors:
+        for info, sample, beat, resp in builder.pending_write_errors:
+            result = results[info["number"]]
+            addr = result.desc.out_addr + sample * result.out_pitch + beat * fm.BEAT_BYTES
+            builder.mem.wr_err[addr] = resp
+        results = engine.run_ring(builder.ring_base, builder.ring_size, len(case["jobs"]))
+    return builder, results
+
+
+def generate(case, build, seed, out_dir):
+    builder, results = run_case(case, build, seed)
+    timing = dict(DEFAULT_TIMING)
+    timing.update(case.get("timing", {}))
+    doorbells = [parse_int(d) for d in case.get("doorbells", [len(case["jobs"])])]
+    if not case.get("doorbells") and len(case["jobs"]) > 1:
+        rng = np.random.default_rng(seed + 7)
+        cut = sorted({int(x) for x in rng.integers(1, len(case["jobs"]), int(rng.integers(0, 3)))})
+        doorbells = cut + [len(case["jobs"])]
+    write_outputs(out_dir, builder, results, timing, doorbells)
+    return builder, results
+
+
+def build_from_args(args):
+    build = fm.BUILDS[args.build]
+    overrides = {k: getattr(args, k) for k in ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max")
+                 if getattr(args, k) is not None}
+    if overrides:
+        build = fm.Build(**{**build.__dict__, **overrides})
+    return build
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the memory image and expected results of a test case")
+    parser.add_argument("--case", help="directed case description (JSON)")
+    parser.add_argument("--random", type=int, metavar="SEED", help="random sum jobs from a seed")
+    parser.add_argument("--jobs", type=int, default=3, help="jobs in a random case")
+    parser.add_argument("--budget-beats", type=int, default=12000, help="row beats gathered in a random case")
+    parser.add_argument("--build", choices=sorted(fm.BUILDS), default="default")
+    for name in ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max"):
+        parser.add_argument("--" + name.replace("_", "-"), dest=name, type=int)
+    parser.add_argument("--seed", type=int, help="seed for the values of a directed case")
+    parser.add_argument("--out", required=True, help="build folder of the case")
+    args = parser.parse_args()
+    build = build_from_args(args)
+
+    if args.case:
+        with open(args.case) as f:
+            case = json.load(f)
+        seed = args.seed if args.seed is not None else parse_int(case.get("seed", 1))
+    elif args.random is not None:
+        seed = args.random
+        case = random_case(seed, build, args.jobs, args.budget_beats)
+    else:
+        parser.error("give --case or --random")
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "case.json"), "w") as f:
+        json.dump(case, f, indent=1)
+    print(f"gen: {case.get('description', args.case)}, build {build}")
+    builder, results = generate(case, build, seed, args.out)
+    beats = sum(len(r.output_beats()) for r in results)
+    rows = sum(len(bag.indices) for r in results for sample in r.bags for bag in sample[1:])
+    print(f"gen: {len(results)} jobs, {rows} rows gathered, {len(builder.mem.beats)} memory beats, "
+          f"{beats} output beats, {len(builder.mem.rd_err)} read errors, {len(builder.mem.wr_err)} write errors")
+
+
+if __name__ == "__main__":
+    main()

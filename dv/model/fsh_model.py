@@ -1,0 +1,649 @@
+# Feshie-EMB reference model
+
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+import ml_dtypes
+import numpy as np
+
+BEAT_BYTES = 64
+DESC_BYTES = 64
+TABLE_ENTRY_BYTES = 64
+DESC_RESERVED = [(0x0A, 0x10), (0x28, 0x40)]
+TABLE_RESERVED = [(0x0D, 0x0E), (0x28, 0x40)]
+ADDR_LIMIT = 1 << 48
+OFFSET_LIMIT = 1 << 32
+
+FP32_QNAN = 0x7FC00000
+BF16_QNAN = 0x7FC0
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+FMT_FP32 = 0
+FMT_FP16 = 1
+FMT_BF16 = 2
+FMT_INT8 = 3
+FMT_INT4 = 4
+FORMAT_NAMES = {"fp32": FMT_FP32, "fp16": FMT_FP16, "bf16": FMT_BF16, "int8": FMT_INT8, "int4": FMT_INT4}
+
+MODE_SUM = 0
+MODE_MEAN = 1
+MODE_WSUM = 2
+MODE_NAMES = {"sum": MODE_SUM, "mean": MODE_MEAN, "wsum": MODE_WSUM}
+
+FLAG_IDX64 = 1 << 2
+FLAG_OUT_BF16 = 1 << 3
+FLAG_DENSE_FIRST = 1 << 4
+FLAG_DENSE_BF16 = 1 << 5
+
+ERR_DESC = 1
+ERR_DESC_INVALID = 2
+ERR_OFFSET = 3
+ERR_IDX_RANGE = 4
+ERR_RD = 5
+ERR_ECC_UE = 6
+ERR_WR = 7
+ERR_NAMES = {
+    ERR_DESC: "DESC_ERR",
+    ERR_DESC_INVALID: "DESC_INVALID",
+    ERR_OFFSET: "OFFSET_ERR",
+    ERR_IDX_RANGE: "IDX_RANGE",
+    ERR_RD: "RD_ERR",
+    ERR_ECC_UE: "ECC_UE",
+    ERR_WR: "WR_ERR",
+}
+
+
+@dataclass(frozen=True)
+class Build:
+    num_rd_ports: int = 2
+    ids_per_port: int = 64
+    array_n: int = 16
+    d_max: int = 256
+    f_max: int = 64
+
+
+BUILDS = {
+    "default": Build(),
+    "small": Build(num_rd_ports=1, ids_per_port=64, array_n=8, d_max=64, f_max=16),
+}
+
+
+def round_up(value, step):
+    return (value + step - 1) // step * step
+
+
+# Bit-level conversions
+
+def f32_bits(values):
+    return np.ascontiguousarray(values, dtype=np.float32).view(np.uint32)
+
+
+def bits_f32(bits):
+    return np.ascontiguousarray(bits, dtype=np.uint32).view(np.float32)
+
+
+def canonical_f32(values):
+    out = np.array(values, dtype=np.float32, copy=True)
+    out[np.isnan(out)] = bits_f32(np.uint32(FP32_QNAN))
+    return out
+
+
+def f32_to_bf16_bits(values):
+    """Round FP32 to BF16 by round-to-nearest-even, NaN becomes canonical."""
+    values = np.asarray(values, dtype=np.float32)
+    rounded = values.astype(ml_dtypes.bfloat16).view(np.uint16).copy()
+    rounded[np.isnan(values)] = BF16_QNAN
+    return rounded
+
+
+def bf16_bits_to_f32(bits):
+    wide = np.asarray(bits, dtype=np.uint32) << 16
+    return bits_f32(wide)
+
+
+def round_to_bf16(values):
+    """FP32 values rounded to BF16 and widened back, canonical NaN."""
+    return bf16_bits_to_f32(f32_to_bf16_bits(values))
+
+
+def fraction_to_f32(value):
+    """Correctly rounded FP32 of an exact positive rational, normal range only."""
+    value = Fraction(value)
+    if value <= 0:
+        raise ValueError("positive value expected")
+    num, den = value.numerator, value.denominator
+
+    # Find the exponent e with 2^e <= value < 2^(e+1)
+    exp = num.bit_length() - den.bit_length()
+    if Fraction(num, den) < Fraction(2) ** exp:
+        exp -= 1
+
+    # Scale to a 24-bit significand and round to nearest even
+    shift = 23 - exp
+    if shift >= 0:
+        scaled_num, scaled_den = num << shift, den
+    else:
+        scaled_num, scaled_den = num, den << -shift
+    quotient, remainder = divmod(scaled_num, scaled_den)
+    if 2 * remainder > scaled_den or (2 * remainder == scaled_den and quotient & 1):
+        quotient += 1
+    if quotient == 1 << 24:
+        quotient >>= 1
+        exp += 1
+    if not -126 <= exp <= 127:
+        raise ValueError("value outside the FP32 normal range")
+    bits = ((exp + 127) << 23) | (quotient & 0x7FFFFF)
+    return np.uint32(bits).view(np.float32)
+
+
+def reciprocal(length):
+    """r = fp32(1/L), correctly rounded."""
+    return fraction_to_f32(Fraction(1, length))
+
+
+def pair_position(i, j, features):
+    return i * features - i * (i + 1) // 2 + (j - i - 1)
+
+
+def row_bytes(fmt, dim):
+    return {
+        FMT_FP32: 4 * dim,
+        FMT_FP16: 2 * dim,
+        FMT_BF16: 2 * dim,
+        FMT_INT8: dim + 8,
+        FMT_INT4: dim // 2 + 8,
+    }[fmt]
+
+
+def row_pitch(fmt, dim):
+    return round_up(row_bytes(fmt, dim), 16)
+
+
+def output_elements(features, dim, dense_first):
+    pairs = features * (features - 1) // 2
+    return pairs + (dim if dense_first else 0)
+
+
+def output_pitch(features, dim, dense_first, out_bf16):
+    return round_up(output_elements(features, dim, dense_first) * (2 if out_bf16 else 4), BEAT_BYTES)
+
+
+# Memory image
+
+class Memory:
+    """Sparse beat memory with per-beat read and write error responses."""
+
+    def __init__(self):
+        self.beats = {}
+        self.rd_err = {}
+        self.wr_err = {}
+
+    def write(self, addr, data):
+        data = bytes(data)
+        pos = 0
+        while pos < len(data):
+            beat = (addr + pos) & ~(BEAT_BYTES - 1)
+            offset = (addr + pos) - beat
+            take = min(BEAT_BYTES - offset, len(data) - pos)
+            line = self.beats.setdefault(beat, bytearray(BEAT_BYTES))
+            line[offset:offset + take] = data[pos:pos + take]
+            pos += take
+
+    def map_region(self, addr, size, rng=None):
+        """Make every beat of a region readable, filled with random bytes."""
+        first = addr & ~(BEAT_BYTES - 1)
+        for beat in range(first, addr + size, BEAT_BYTES):
+            if beat not in self.beats:
+                fill = rng.integers(0, 256, BEAT_BYTES, dtype=np.uint8).tobytes() if rng is not None else bytes(BEAT_BYTES)
+                self.beats[beat] = bytearray(fill)
+
+    def read(self, addr, size):
+        """Bytes of a read and whether any beat it touches returned an error."""
+        out = bytearray(size)
+        failed = False
+        pos = 0
+        while pos < size:
+            beat = (addr + pos) & ~(BEAT_BYTES - 1)
+            offset = (addr + pos) - beat
+            take = min(BEAT_BYTES - offset, size - pos)
+            if beat in self.rd_err:
+                failed = True
+            elif beat in self.beats:
+                out[pos:pos + take] = self.beats[beat][offset:offset + take]
+            else:
+                raise KeyError(f"read of unmapped beat 0x{beat:012x}")
+            pos += take
+        return bytes(out), failed
+
+    def read_items(self, addr, count, width):
+        """Little-endian items and a per-item failed flag."""
+        data, _ = self.read(addr, count * width)
+        values = [int.from_bytes(data[k * width:(k + 1) * width], "little") for k in range(count)]
+        failed = [((addr + k * width) & ~(BEAT_BYTES - 1)) in self.rd_err for k in range(count)]
+        return values, failed
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# Descriptors
+
+@dataclass
+class TableEntry:
+    base: int
+    rows: int
+    fmt: int
+    dim: int
+    index_addr: int
+    offset_addr: int
+    weight_addr: int
+
+
+@dataclass
+class Descriptor:
+    tag: int
+    batch: int
+    tables: int
+    flags: int
+    dim: int
+    dense_addr: int
+    out_addr: int
+    table_addr: int
+
+    @property
+    def mode(self):
+        return self.flags & 3
+
+    @property
+    def idx64(self):
+        return bool(self.flags & FLAG_IDX64)
+
+    @property
+    def out_bf16(self):
+        return bool(self.flags & FLAG_OUT_BF16)
+
+    @property
+    def dense_first(self):
+        return bool(self.flags & FLAG_DENSE_FIRST)
+
+    @property
+    def dense_bf16(self):
+        return bool(self.flags & FLAG_DENSE_BF16)
+
+    @property
+    def features(self):
+        return self.tables + 1
+
+
+def pack_descriptor(desc):
+    out = bytearray(DESC_BYTES)
+    out[0x00:0x04] = desc.tag.to_bytes(4, "little")
+    out[0x04:0x06] = desc.batch.to_bytes(2, "little")
+    out[0x06] = desc.tables
+    out[0x07] = desc.flags
+    out[0x08:0x0A] = desc.dim.to_bytes(2, "little")
+    out[0x10:0x18] = desc.dense_addr.to_bytes(8, "little")
+    out[0x18:0x20] = desc.out_addr.to_bytes(8, "little")
+    out[0x20:0x28] = desc.table_addr.to_bytes(8, "little")
+    return bytes(out)
+
+
+def unpack_descriptor(data):
+    return Descriptor(
+        tag=int.from_bytes(data[0x00:0x04], "little"),
+        batch=int.from_bytes(data[0x04:0x06], "little"),
+        tables=data[0x06],
+        flags=data[0x07],
+        dim=int.from_bytes(data[0x08:0x0A], "little"),
+        dense_addr=int.from_bytes(data[0x10:0x18], "little"),
+        out_addr=int.from_bytes(data[0x18:0x20], "little"),
+        table_addr=int.from_bytes(data[0x20:0x28], "little"),
+    )
+
+
+def pack_table_entry(entry):
+    out = bytearray(TABLE_ENTRY_BYTES)
+    out[0x00:0x08] = entry.base.to_bytes(8, "little")
+    out[0x08:0x0C] = entry.rows.to_bytes(4, "little")
+    out[0x0C] = entry.fmt
+    out[0x0E:0x10] = entry.dim.to_bytes(2, "little")
+    out[0x10:0x18] = entry.index_addr.to_bytes(8, "little")
+    out[0x18:0x20] = entry.offset_addr.to_bytes(8, "little")
+    out[0x20:0x28] = entry.weight_addr.to_bytes(8, "little")
+    return bytes(out)
+
+
+def unpack_table_entry(data):
+    return TableEntry(
+        base=int.from_bytes(data[0x00:0x08], "little"),
+        rows=int.from_bytes(data[0x08:0x0C], "little"),
+        fmt=data[0x0C],
+        dim=int.from_bytes(data[0x0E:0x10], "little"),
+        index_addr=int.from_bytes(data[0x10:0x18], "little"),
+        offset_addr=int.from_bytes(data[0x18:0x20], "little"),
+        weight_addr=int.from_bytes(data[0x20:0x28], "little"),
+    )
+
+
+def bad_address(addr):
+    return addr % BEAT_BYTES != 0 or addr >= ADDR_LIMIT
+
+
+def descriptor_valid(desc, build):
+    if desc.batch == 0:
+        return False
+    if desc.tables == 0 or desc.tables > build.f_max - 1:
+        return False
+    if desc.dim % 16 != 0 or not 16 <= desc.dim <= build.d_max:
+        return False
+    if desc.mode == 3 or desc.flags & 0xC0:
+        return False
+    return not any(bad_address(a) for a in (desc.dense_addr, desc.out_addr, desc.table_addr))
+
+
+def table_valid(entry, desc):
+    if entry.fmt > FMT_INT4 or entry.dim != desc.dim:
+        return False
+    addrs = [entry.base, entry.index_addr, entry.offset_addr]
+    if desc.mode == MODE_WSUM:
+        addrs.append(entry.weight_addr)
+    return not any(bad_address(a) for a in addrs)
+
+
+# Row decoding
+
+def decode_row(data, fmt, dim):
+    """Row bytes to FP32 values v."""
+    if fmt == FMT_FP32:
+        return np.frombuffer(data[:4 * dim], dtype="<f4").astype(np.float32)
+    if fmt == FMT_FP16:
+        return np.frombuffer(data[:2 * dim], dtype="<f2").astype(np.float32)
+    if fmt == FMT_BF16:
+        return bf16_bits_to_f32(np.frombuffer(data[:2 * dim], dtype="<u2"))
+    if fmt == FMT_INT8:
+        quant = np.frombuffer(data[:dim], dtype=np.uint8)
+        tail = data[dim:dim + 8]
+    else:
+        packed = np.frombuffer(data[:dim // 2], dtype=np.uint8)
+        quant = np.empty(dim, dtype=np.uint8)
+        quant[0::2] = packed & 0xF
+        quant[1::2] = packed >> 4
+        tail = data[dim // 2:dim // 2 + 8]
+    scale, bias = np.frombuffer(tail, dtype="<f4")
+    scaled = np.float32(scale) * quant.astype(np.float32)
+    return (scaled + np.float32(bias)).astype(np.float32)
+
+
+# Job results
+
+@dataclass
+class Bag:
+    positions: list = field(default_factory=list)
+    indices: list = field(default_factory=list)
+    weights: list = field(default_factory=list)
+    errors: set = field(default_factory=set)
+
+    @property
+    def poisoned(self):
+        return bool(self.errors)
+
+
+@dataclass
+class Completion:
+    tag: int
+    errors: int
+    code: int
+    sample_min: int
+    sample_max: int
+    feature: int
+    poisoned: int
+
+    def line(self):
+        return (f"{self.tag:08x} {self.errors:02x} {self.code:x} {self.sample_min:04x} "
+                f"{self.sample_max:04x} {self.feature:02x} {self.poisoned:08x}")
+
+
+@dataclass
+class JobResult:
+    desc_addr: int
+    desc: Descriptor = None
+    tables: list = field(default_factory=list)
+    rejected: int = 0
+    bags: list = field(default_factory=list)
+    dense_raw: np.ndarray = None
+    pooled: np.ndarray = None
+    out_rows: list = field(default_factory=list)
+    completion: Completion = None
+
+    @property
+    def features(self):
+        return self.desc.features
+
+    @property
+    def out_pitch(self):
+        d = self.desc
+        return output_pitch(d.features, d.dim, d.dense_first, d.out_bf16)
+
+    def output_beats(self):
+        """Output beats of the job as (address, 64 bytes)."""
+        beats = []
+        if self.rejected:
+            return beats
+        for sample, row in enumerate(self.out_rows):
+            base = self.desc.out_addr + sample * self.out_pitch
+            for k in range(0, len(row), BEAT_BYTES):
+                beats.append((base + k, row[k:k + BEAT_BYTES]))
+        return beats
+
+
+def pool_bag(terms, mode, length):
+    """Sequential FP32 sum of the terms in index-list order."""
+    acc = terms[0].copy()
+    for term in terms[1:]:
+        acc = (acc + term).astype(np.float32)
+    if mode == MODE_MEAN:
+        acc = (acc * reciprocal(length)).astype(np.float32)
+    return acc
+
+
+def dot_products(left, right):
+    """Dot products of BF16-valued rows in the four-partial order."""
+    products = (left * right).astype(np.float32)
+    count, dim = products.shape
+    groups = products.reshape(count, dim // 4, 4)
+    partial = groups[:, 0, :].copy()
+    for m in range(1, dim // 4):
+        partial = (partial + groups[:, m, :]).astype(np.float32)
+    low = (partial[:, 0] + partial[:, 1]).astype(np.float32)
+    high = (partial[:, 2] + partial[:, 3]).astype(np.float32)
+    return (low + high).astype(np.float32)
+
+
+def interaction_row(pooled, desc):
+    """Output row bytes of one sample from its BF16-valued pooled vectors."""
+    features = desc.features
+    first, second = np.triu_indices(features, 1)
+    values = dot_products(pooled[first], pooled[second])
+    if desc.dense_first:
+        values = np.concatenate([pooled[0], values])
+    if desc.out_bf16:
+        data = f32_to_bf16_bits(values).astype("<u2").tobytes()
+    else:
+        data = f32_bits(canonical_f32(values)).astype("<u4").tobytes()
+    pitch = output_pitch(features, desc.dim, desc.dense_first, desc.out_bf16)
+    return data + bytes(pitch - len(data))
+
+
+class Engine:
+    """Transaction-level model of the whole engine over a memory image."""
+
+    def __init__(self, mem, build):
+        self.mem = mem
+        self.build = build
+
+    def run_ring(self, ring_base, ring_size, num_jobs):
+        results = []
+        for k in range(num_jobs):
+            desc_addr = ring_base + (k % ring_size) * DESC_BYTES
+            results.append(self.run_job(desc_addr))
+        return results
+
+    def reject(self, result, code, tag):
+        result.rejected = code
+        result.completion = Completion(tag, 1 << (code - 1), code, 0, 0, 0, 0)
+        return result
+
+    def run_job(self, desc_addr):
+        result = JobResult(desc_addr=desc_addr)
+
+        # Fetch and check the descriptor. Its own checks come before the table array
+        # read, because an invalid descriptor gives no table count or address to read
+        data, failed = self.mem.read(desc_addr, DESC_BYTES)
+        if failed:
+            return self.reject(result, ERR_DESC, 0)
+        desc = unpack_descriptor(data)
+        result.desc = desc
+        if not descriptor_valid(desc, self.build):
+            return self.reject(result, ERR_DESC_INVALID, desc.tag)
+
+        # Fetch and check the table array
+        data, failed = self.mem.read(desc.table_addr, desc.tables * TABLE_ENTRY_BYTES)
+        if failed:
+            return self.reject(result, ERR_DESC, desc.tag)
+        tables = [unpack_table_entry(data[k * TABLE_ENTRY_BYTES:(k + 1) * TABLE_ENTRY_BYTES])
+                  for k in range(desc.tables)]
+        result.tables = tables
+        if not all(table_valid(t, desc) for t in tables):
+            return self.reject(result, ERR_DESC_INVALID, desc.tag)
+
+        # Pool every bag
+        features = desc.features
+        dim = desc.dim
+        pooled = np.zeros((desc.batch, features, dim), dtype=np.float32)
+        result.dense_raw = np.zeros((desc.batch, dim), dtype=np.float32)
+        bags = []
+        for sample in range(desc.batch):
+            sample_bags = [self.dense_bag(desc, sample, pooled, result.dense_raw)]
+            for t, table in enumerate(tables):
+                sample_bags.append(self.table_bag(desc, table, sample, pooled, t + 1))
+            bags.append(sample_bags)
+        result.bags = bags
+        result.pooled = pooled
+
+        # Interaction rows
+        result.out_rows = [interaction_row(pooled[s], desc) for s in range(desc.batch)]
+
+        # Completion entry
+        result.completion = self.completion(result)
+        return result
+
+    def dense_bag(self, desc, sample, pooled, dense_raw):
+        bag = Bag(positions=[0], indices=[sample], weights=[])
+        size = 2 if desc.dense_bf16 else 4
+        data, failed = self.mem.read(desc.dense_addr + sample * desc.dim * size, desc.dim * size)
+        if failed:
+            bag.errors.add(ERR_RD)
+            pooled[sample, 0] = bits_f32(np.uint32(FP32_QNAN))
+            dense_raw[sample] = bits_f32(np.uint32(FP32_QNAN))
+            return bag
+        if desc.dense_bf16:
+            values = bf16_bits_to_f32(np.frombuffer(data, dtype="<u2"))
+        else:
+            values = np.frombuffer(data, dtype="<f4").astype(np.float32)
+        dense_raw[sample] = values
+        pooled[sample, 0] = round_to_bf16(values)
+        return bag
+
+    def table_bag(self, desc, table, sample, pooled, feature):
+        bag = Bag()
+        width = 8 if desc.idx64 else 4
+        bits = 8 * width
+        dim = desc.dim
+
+        # Bag bounds. An offset from a failed read has no value, so it is not range-checked
+        raw, failed = self.mem.read_items(table.offset_addr + sample * width, 2, width)
+        bounds = [signed(v, bits) for v in raw]
+        for value, bad in zip(bounds, failed):
+            if bad:
+                bag.errors.add(ERR_RD)
+            elif value < 0 or value >= OFFSET_LIMIT:
+                bag.errors.add(ERR_OFFSET)
+        if not any(failed) and bounds[1] < bounds[0]:
+            bag.errors.add(ERR_OFFSET)
+        if bag.errors:
+            pooled[sample, feature] = bits_f32(np.uint32(FP32_QNAN))
+            return bag
+
+        # Indices, weights and rows of the bag
+        start, end = bounds
+        length = end - start
+        if length == 0:
+            pooled[sample, feature] = 0.0
+            return bag
+        bag.positions = list(range(start, end))
+        raw, idx_failed = self.mem.read_items(table.index_addr + start * width, length, width)
+        bag.indices = [signed(v, bits) for v in raw]
+        if desc.mode == MODE_WSUM:
+            raw, wt_failed = self.mem.read_items(table.weight_addr + start * 4, length, 4)
+            bag.weights = list(bits_f32(np.array(raw, dtype=np.uint32)))
+        else:
+            wt_failed = [False] * length
+        pitch = row_pitch(table.fmt, dim)
+        size = row_bytes(table.fmt, dim)
+        terms = []
+        for k, index in enumerate(bag.indices):
+            # A failed index is not range-checked and reads no row
+            if idx_failed[k]:
+                bag.errors.add(ERR_RD)
+                continue
+            if wt_failed[k]:
+                bag.errors.add(ERR_RD)
+            if index < 0 or index >= table.rows:
+                bag.errors.add(ERR_IDX_RANGE)
+                continue
+            data, failed = self.mem.read(table.base + index * pitch, size)
+            if failed:
+                bag.errors.add(ERR_RD)
+                continue
+            value = decode_row(data, table.fmt, dim)
+            if desc.mode == MODE_WSUM:
+                value = (np.float32(bag.weights[k]) * value).astype(np.float32)
+            terms.append(value)
+        if bag.errors:
+            pooled[sample, feature] = bits_f32(np.uint32(FP32_QNAN))
+            return bag
+        pooled[sample, feature] = round_to_bf16(pool_bag(terms, desc.mode, length))
+        return bag
+
+    def completion(self, result):
+        desc = result.desc
+        errors = 0
+        first = None
+        poisoned = 0
+        for sample, sample_bags in enumerate(result.bags):
+            for feature, bag in enumerate(sample_bags):
+                if not bag.errors:
+                    continue
+                poisoned += 1
+                for code in bag.errors:
+                    errors |= 1 << (code - 1)
+                key = (sample, feature, min(bag.errors))
+                if first is None or key < first:
+                    first = key
+
+        # Write errors, reported first only when nothing else failed, at feature 0. The
+        # failing sample depends on response order, so the entry allows a range
+        failing = sorted({(addr - desc.out_addr) // result.out_pitch
+                          for addr, _ in result.output_beats() if addr in self.mem.wr_err})
+        if failing:
+            errors |= 1 << (ERR_WR - 1)
+        if first is not None:
+            sample, feature, code = first
+            return Completion(desc.tag, errors, code, sample, sample, feature, poisoned)
+        if failing:
+            return Completion(desc.tag, errors, ERR_WR, failing[0], failing[-1], 0, poisoned)
+        return Completion(desc.tag, errors, 0, 0, 0, 0, poisoned)

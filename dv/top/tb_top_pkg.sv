@@ -1,0 +1,402 @@
+// Top-level testbench shared state
+
+package tb_top_pkg;
+
+  localparam int BEAT_BYTES = 64;
+  localparam int BUILD_PARAMS = 5;
+
+  typedef bit [511:0] beat_t;
+  typedef longint unsigned addr_t;
+
+  // Memory image, responses and expected output
+  beat_t mem_image[addr_t];
+  bit [1:0] rd_resp[addr_t];
+  bit [1:0] wr_resp[addr_t];
+  beat_t expect_image[addr_t];
+
+  // Output as written by the engine
+  beat_t written_image[addr_t];
+  int unsigned written_count[addr_t];
+
+  // Case settings
+  string case_dir;
+  int unsigned case_seed;
+  int unsigned case_build[BUILD_PARAMS];
+  addr_t ring_base;
+  int unsigned ring_size;
+  int unsigned num_jobs;
+  int unsigned doorbells[$];
+  int unsigned rd_lat_min;
+  int unsigned rd_lat_max;
+  int unsigned rd_ar_stall;
+  int unsigned rd_r_gap;
+  int unsigned rd_interleave;
+  int unsigned wr_aw_stall;
+  int unsigned wr_w_stall;
+  int unsigned wr_b_min;
+  int unsigned wr_b_max;
+
+  typedef struct {
+    addr_t       desc_addr;
+    addr_t       out_addr;
+    int unsigned pitch;
+    int unsigned batch;
+    int unsigned elem_bytes;
+    int unsigned elems;
+    int unsigned features;
+    int unsigned dim;
+    bit          dense_first;
+  } job_cfg_t;
+
+  job_cfg_t jobs[$];
+
+  typedef struct {
+    bit [31:0]   tag;
+    bit [6:0]    errors;
+    bit [2:0]    code;
+    int unsigned sample_min;
+    int unsigned sample_max;
+    int unsigned feature;
+    bit [31:0]   poisoned;
+  } cq_entry_t;
+
+  cq_entry_t cq_expect[$];
+
+  // Observed events
+  longint tb_cycle;
+  longint desc_request_cycle[addr_t];
+  longint job_last_b_cycle[int];
+  int error_count;
+  int miss_lines;
+  int max_miss_lines = 100000;
+  bit allow_unmapped_reads;
+  int unsigned unmapped_reads;
+
+  function automatic void report_error(string message);
+    error_count++;
+    $display("ERROR cycle %0d: %s (seed %0d)", tb_cycle, message, case_seed);
+  endfunction
+
+  function automatic void report_miss(string message);
+    error_count++;
+    miss_lines++;
+    if (miss_lines <= max_miss_lines) $display("MISS %s (seed %0d)", message, case_seed);
+  endfunction
+
+  // Load a file of ADDR DATA lines
+  function automatic int load_beats(string path, ref beat_t image[addr_t]);
+    int fd;
+    int count;
+    addr_t addr;
+    beat_t data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return -1;
+    end
+    count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      int fields;
+      fields = $fscanf(fd, "%h %h\n", addr, data);
+      if (fields == 2) begin
+        image[addr] = data;
+        count++;
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_error($sformatf("unparsed line %0d in %s", count + 1, path));
+        break;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // Load a file of ADDR RESP lines
+  function automatic int load_responses(string path, ref bit [1:0] responses[addr_t]);
+    int fd;
+    int count;
+    addr_t addr;
+    int resp;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return -1;
+    end
+    count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      int fields;
+      fields = $fscanf(fd, "%h %d\n", addr, resp);
+      if (fields == 2 && (resp == 2 || resp == 3)) begin
+        responses[addr] = 2'(resp);
+        count++;
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_error($sformatf("unparsed line %0d in %s", count + 1, path));
+        break;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function automatic void load_config(string path);
+    int fd;
+    string key;
+    bit ended;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    ended = 1'b0;
+    while (!ended && $fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      int fields;
+      case (key)
+        "seed": fields = $fscanf(fd, "%d", case_seed) - 1;
+        "build":
+        fields = $fscanf(
+            fd,
+            "%d %d %d %d %d",
+            case_build[0],
+            case_build[1],
+            case_build[2],
+            case_build[3],
+            case_build[4]
+        ) - 5;
+        "ring": fields = $fscanf(fd, "%h %d %d", ring_base, ring_size, num_jobs) - 3;
+        "doorbells": begin
+          int count;
+          fields = $fscanf(fd, "%d", count) - 1;
+          for (int k = 0; k < count; k++) begin
+            int unsigned tail;
+            fields += $fscanf(fd, "%d", tail) - 1;
+            doorbells.push_back(tail);
+          end
+        end
+        "rd_timing":
+        fields = $fscanf(fd, "%d %d %d %d %d", rd_lat_min, rd_lat_max, rd_ar_stall, rd_r_gap,
+                         rd_interleave) - 5;
+        "wr_timing":
+        fields = $fscanf(fd, "%d %d %d %d", wr_aw_stall, wr_w_stall, wr_b_min, wr_b_max) - 4;
+        "job": begin
+          job_cfg_t job;
+          int number;
+          int dense_first;
+          fields = $fscanf(
+              fd,
+              "%d %h %h %d %d %d %d %d %d %d",
+              number,
+              job.desc_addr,
+              job.out_addr,
+              job.pitch,
+              job.batch,
+              job.elem_bytes,
+              job.elems,
+              job.features,
+              job.dim,
+              dense_first
+          ) - 10;
+          job.dense_first = dense_first != 0;
+          if (number != jobs.size()) fields = -1;
+          jobs.push_back(job);
+        end
+        "end": begin
+          fields = 0;
+          ended  = 1'b1;
+        end
+        default: fields = -1;
+      endcase
+      if (fields != 0) begin
+        report_error($sformatf("unparsed entry '%s' in %s", key, path));
+        break;
+      end
+    end
+    $fclose(fd);
+    if (!ended) report_error($sformatf("%s has no end line", path));
+    if (jobs.size() != num_jobs)
+      report_error($sformatf("%s lists %0d jobs, expected %0d", path, jobs.size(), num_jobs));
+  endfunction
+
+  function automatic void load_completions(string path);
+    int fd;
+    cq_entry_t entry;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      int fields;
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h\n",
+          entry.tag,
+          entry.errors,
+          entry.code,
+          entry.sample_min,
+          entry.sample_max,
+          entry.feature,
+          entry.poisoned
+      );
+      if (fields == 7) cq_expect.push_back(entry);
+      else if (fields > 0 || !$feof(fd)) begin
+        report_error($sformatf("unparsed line %0d in %s", cq_expect.size() + 1, path));
+        break;
+      end
+    end
+    $fclose(fd);
+    if (cq_expect.size() != num_jobs)
+      report_error($sformatf("%s holds %0d entries, expected %0d", path, cq_expect.size(), num_jobs
+                   ));
+  endfunction
+
+  function automatic void load_case(string dir);
+    case_dir = dir;
+    load_config({dir, "/config.txt"});
+    load_completions({dir, "/cq.txt"});
+    void'(load_beats({dir, "/mem.hex"}, mem_image));
+    void'(load_beats({dir, "/expect.hex"}, expect_image));
+    void'(load_responses({dir, "/rd_err.txt"}, rd_resp));
+    void'(load_responses({dir, "/wr_err.txt"}, wr_resp));
+  endfunction
+
+  // Read one beat of the image
+  function automatic void read_beat(addr_t addr, int port, output beat_t data, output bit [1:0] resp);
+    data = '0;
+    resp = 2'b00;
+    if (rd_resp.exists(addr)) begin
+      resp = rd_resp[addr];
+    end else if (mem_image.exists(addr)) begin
+      data = mem_image[addr];
+    end else begin
+      unmapped_reads++;
+      if (!allow_unmapped_reads)
+        report_error($sformatf("port %0d read of unmapped beat 0x%012h", port, addr));
+    end
+  endfunction
+
+  function automatic int job_of(addr_t addr);
+    foreach (jobs[j]) begin
+      if (jobs[j].batch != 0 && addr >= jobs[j].out_addr &&
+          addr < jobs[j].out_addr + addr_t'(jobs[j].batch) * jobs[j].pitch)
+        return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic string element_name(int job, int element);
+    int pair;
+    int first;
+    int dense;
+    dense = jobs[job].dense_first ? jobs[job].dim : 0;
+    if (element < dense) return $sformatf("element %0d (dense)", element);
+    pair  = element - dense;
+    first = 0;
+    while (pair >= int'(jobs[job].features) - 1 - first) begin
+      pair -= int'(jobs[job].features) - 1 - first;
+      first++;
+    end
+    return $sformatf("element %0d (pair %0d,%0d)", element, first, first + 1 + pair);
+  endfunction
+
+  // Compare one written beat with its expected value element by element
+  function automatic void compare_beat(addr_t addr, beat_t got, beat_t expected);
+    int job;
+    int sample;
+    int offset;
+    int size;
+    job = job_of(addr);
+    if (job < 0) begin
+      report_miss($sformatf(
+                  "beat 0x%012h outside every output area: got %h expected %h", addr, got, expected
+                  ));
+      return;
+    end
+    sample = int'((addr - jobs[job].out_addr) / jobs[job].pitch);
+    offset = int'((addr - jobs[job].out_addr) % jobs[job].pitch);
+    size   = int'(jobs[job].elem_bytes);
+    for (int b = 0; b < BEAT_BYTES; b += size) begin
+      bit [31:0] got_value;
+      bit [31:0] expected_value;
+      int element;
+      got_value = 32'(got >> (8 * b));
+      expected_value = 32'(expected >> (8 * b));
+      if (size == 2) begin
+        got_value = {16'h0, got_value[15:0]};
+        expected_value = {16'h0, expected_value[15:0]};
+      end
+      if (got_value == expected_value) continue;
+      element = (offset + b) / size;
+      if (element >= int'(jobs[job].elems))
+        report_miss($sformatf(
+                    "job %0d sample %0d padding byte %0d: got 0x%0h expected 0x%0h",
+                    job,
+                    sample,
+                    offset + b,
+                    got_value,
+                    expected_value
+                    ));
+      else
+        report_miss($sformatf(
+                    "job %0d sample %0d %s: got 0x%0h expected 0x%0h",
+                    job,
+                    sample,
+                    element_name(
+                        job, element
+                    ),
+                    got_value,
+                    expected_value
+                    ));
+    end
+  endfunction
+
+  // Every output byte written exactly once and bit for bit
+  function automatic void check_images();
+    int job_misses[int];
+    int matched;
+    foreach (expect_image[addr]) begin
+      int job;
+      int errors_before;
+      job = job_of(addr);
+      errors_before = error_count;
+      if (!written_count.exists(addr)) begin
+        report_miss($sformatf(
+                    "job %0d sample %0d beat 0x%012h never written",
+                    job,
+                    job < 0 ? 0 : int'((addr - jobs[job].out_addr) / jobs[job].pitch),
+                    addr
+                    ));
+      end else begin
+        if (written_count[addr] != 1)
+          report_miss($sformatf(
+                      "job %0d beat 0x%012h written %0d times", job, addr, written_count[addr]));
+        if (written_image[addr] != expect_image[addr])
+          compare_beat(addr, written_image[addr], expect_image[addr]);
+      end
+      if (error_count != errors_before) job_misses[job] = 1;
+    end
+    foreach (written_count[addr]) begin
+      if (!expect_image.exists(addr))
+        report_miss($sformatf("job %0d unexpected write to beat 0x%012h", job_of(addr), addr));
+    end
+    matched = 0;
+    foreach (jobs[j]) if (!job_misses.exists(j)) matched++;
+    $display("top: %0d of %0d jobs bit-exact, %0d output beats compared", matched, jobs.size(),
+             expect_image.size());
+  endfunction
+
+  // Start a new run of the same case after a reset
+  function automatic void clear_run();
+    written_image.delete();
+    written_count.delete();
+    desc_request_cycle.delete();
+    job_last_b_cycle.delete();
+  endfunction
+
+endpackage
