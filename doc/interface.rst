@@ -402,7 +402,10 @@ Code    Name                Cause                                           Effe
 7       ``WR_ERR``          write response other than OKAY                  data may be lost
 ======  ==================  ==============================================  ========================
 
-A poisoned bag counts once in ``CQ_POISONED`` however many causes it has.
+A poisoned bag counts once in ``CQ_POISONED`` however many causes it has,
+and it reports one error, the lowest code among its causes. The error bits of
+a completion entry are the union of the codes reported by its bags, an
+``ECC_UE`` and a ``WR_ERR``.
 The first error of a job is the error of the lowest sample, then the lowest
 feature, then the lowest code. ``WR_ERR`` is reported as the first error only
 when no other error occurred in the job, and then at the sample whose row

@@ -629,8 +629,7 @@ class Engine:
                 if not bag.errors:
                     continue
                 poisoned += 1
-                for code in bag.errors:
-                    errors |= 1 << (code - 1)
+                errors |= 1 << (min(bag.errors) - 1)
                 key = (sample, feature, min(bag.errors))
                 if first is None or key < first:
                     first = key
