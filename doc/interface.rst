@@ -437,7 +437,9 @@ buffer. It is
     L(F, D) = T(F) x D + ((F - 2) mod N) + K
 
 where K is the sum of the fixed pipeline depths named in the
-microarchitecture document, section Interaction latency. The latency does not
+microarchitecture document, section Interaction latency. K is 42 for
+N = 16, 34 for N = 8 and 28 for N = 2. A sample whose completing write is
+accepted in cycle c has its last output-buffer write in cycle c + L(F, D). The latency does not
 depend on data, on memory timing or on any backpressure. A sample starts only
 when the previous sample has started, an output-buffer slot is free, and the
 sequencer will have finished the previous sample when the start delay ends.

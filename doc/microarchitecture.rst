@@ -172,4 +172,25 @@ Interaction latency
 ===================
 
 The latency constant K of the interface specification is the sum of the
-following depths. Their values are set in ``fsh_pkg``.
+following depths, less one, because the last operand of a sample enters in
+the last of its T(F) x D cycles. The values are set in ``fsh_pkg``, and
+``ia_latency_k(N)`` returns K.
+
+==================================  ============================  =====
+Depth                               Name                          Value
+==================================  ============================  =====
+start token to the first step       ``IA_START_DELAY``            1
+step to read request                ``IA_RD_REQ_STAGES``          1
+scratchpad read                     ``SPAD_RD_LAT``               4
+response capture                    ``IA_RD_CAPTURE_STAGES``      1
+column read after row read          ``IA_COL_READ_OFFSET``        1
+element select to feed register     ``IA_FEED_STAGES``            1
+PE operand register                 ``IA_PE_INPUT_STAGES``        1
+multiplier                          ``BF16_MUL_STAGES``           2
+adder loop                          ``FP_ADD_STAGES``             4
+partial-sum bus                     ``IA_BUS_STAGES``             1
+second and third combiner adder     ``IA_COMBINE_STAGES``         8
+deskew                              ``ia_deskew_stages(N)``       N - 1
+output register                     ``IA_OUT_STAGES``             1
+flatten unit write                  ``FLAT_WR_DELAY``             2
+==================================  ============================  =====
