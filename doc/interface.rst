@@ -194,7 +194,10 @@ Software writes descriptors at the tail and then writes the new tail index to
 the following hold: ``ENABLE`` is set, ``STOP`` is clear, ``RING_HEAD`` differs
 from ``RING_TAIL``, fewer than four jobs are in flight, and the completion
 queue entries plus the jobs in flight are fewer than 16. ``RING_HEAD`` then
-advances by one and wraps from ``RING_SIZE`` minus one to zero. A job is in
+advances by one and wraps from ``RING_SIZE`` minus one to zero. It can
+advance before the descriptor has been read, so you must leave a descriptor
+and its table array unchanged until the job's completion entry has been
+written. A job is in
 flight from its descriptor fetch until its completion entry is written.
 
 A ``RING_TAIL`` write of a value at or above ``RING_SIZE`` is ignored and sets

@@ -1,0 +1,177 @@
+// Command processor checker
+
+module fsh_cmd_chk
+  import fsh_pkg::*;
+#(
+    parameter int CQ_COUNT_W = $clog2(CQ_DEPTH + 1),
+    parameter int JOB_CNT_W  = $clog2(MAX_JOBS + 1)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   irq,
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wready,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_arready,
+    input logic                   s_axil_rvalid,
+    input logic                   cmd_issue_creq_valid,
+    input logic                   issue_cmd_creq_ready,
+    input creq_t                  cmd_issue_creq,
+    input logic                   cmd_idx_job_valid,
+    input logic                   idx_cmd_job_ready,
+    input job_t                   cmd_idx_job,
+    input logic                   cmd_idx_table_we,
+    input logic                   cmd_idx_table_half,
+    input logic  [           1:0] idx_cmd_half_free,
+    input logic                   cmd_ow_job_valid,
+    input logic                   ow_cmd_job_ready,
+    input job_t                   cmd_ow_job,
+    input logic                   ow_cmd_end_valid,
+    input jend_t                  ow_cmd_end,
+    input logic  [           1:0] cmd_spad_ecc_clear,
+    input logic  [ JOB_CNT_W-1:0] jobs_q,
+    input logic  [CQ_COUNT_W-1:0] cq_count,
+    input logic                   end_valid_q,
+    input logic                   cq_push_ready
+);
+
+  localparam int PAGE_LINES = 4096 / BEAT_BYTES;
+  localparam int PAGE_LINE_W = $clog2(PAGE_LINES);
+
+  logic [JOB_W-1:0] end_job_q;
+  logic             idx_fire;
+
+  assign idx_fire = cmd_idx_job_valid & idx_cmd_job_ready;
+
+  // Skip the first edge, which can come before any reset edge in simulation
+  bit edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
+  // Quiet outputs during reset
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready &&
+      !s_axil_rvalid && !cmd_issue_creq_valid && !cmd_idx_job_valid && !cmd_idx_table_we &&
+      !cmd_ow_job_valid && !irq && (cmd_spad_ecc_clear == '0))
+  else $error("fsh_cmd_chk: valid, ready or pulse output set during reset");
+
+  // Expected slot of the next job end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_job_q <= '0;
+    end else if (ow_cmd_end_valid) begin
+      end_job_q <= end_job_q + JOB_W'(1);
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Offers held until taken
+  a_creq_hold :
+  assert property (cmd_issue_creq_valid && !issue_cmd_creq_ready |=>
+      cmd_issue_creq_valid && $stable(
+      cmd_issue_creq
+  ))
+  else $error("fsh_cmd_chk: control read request changed while stalled");
+
+  a_idx_job_hold :
+  assert property (cmd_idx_job_valid && !idx_cmd_job_ready |=> cmd_idx_job_valid && $stable(
+      cmd_idx_job
+  ))
+  else $error("fsh_cmd_chk: index fetch job token changed while stalled");
+
+  a_ow_job_hold :
+  assert property (cmd_ow_job_valid && !ow_cmd_job_ready |=> cmd_ow_job_valid && $stable(
+      cmd_ow_job
+  ))
+  else $error("fsh_cmd_chk: output writer job token changed while stalled");
+
+  // Control read shape
+  a_creq_shape :
+  assert property (cmd_issue_creq_valid |->
+      (cmd_issue_creq.addr[BEAT_OFFSET_W-1:0] == '0) &&
+      (int'(cmd_issue_creq.len) < CTRL_MAX_BEATS) &&
+      (int'(cmd_issue_creq.addr[BEAT_OFFSET_W+:PAGE_LINE_W]) + int'(cmd_issue_creq.len) <
+       PAGE_LINES))
+  else
+    $error(
+        "fsh_cmd_chk: control read %h len %0d misaligned, too long or across 4 KB",
+        cmd_issue_creq.addr,
+        cmd_issue_creq.len
+    );
+
+  // Only accepted jobs reach the index fetch
+  a_idx_job_accepted :
+  assert property (cmd_idx_job_valid |-> !cmd_idx_job.rejected && (cmd_idx_job.err == ERR_NONE))
+  else $error("fsh_cmd_chk: rejected job sent to the index fetch");
+
+  a_ow_job_err :
+  assert property (cmd_ow_job_valid |-> cmd_ow_job.rejected == (cmd_ow_job.err != ERR_NONE))
+  else $error("fsh_cmd_chk: job token rejected flag and error disagree");
+
+  // Jobs in flight and reserved completion entries
+  a_jobs_max :
+  assert property (int'(jobs_q) <= MAX_JOBS)
+  else $error("fsh_cmd_chk: %0d jobs in flight", jobs_q);
+
+  a_cq_reserved :
+  assert property (int'(cq_count) + int'(jobs_q) <= CQ_DEPTH)
+  else $error("fsh_cmd_chk: %0d entries and %0d jobs exceed the queue", cq_count, jobs_q);
+
+  a_cq_push_room :
+  assert property (end_valid_q |-> cq_push_ready)
+  else $error("fsh_cmd_chk: completion entry written to a full queue");
+
+  // Job ends come back in ring order
+  a_end_in_flight :
+  assert property (ow_cmd_end_valid |-> jobs_q != '0)
+  else $error("fsh_cmd_chk: job end with no job in flight");
+
+  a_end_order :
+  assert property (ow_cmd_end_valid |-> ow_cmd_end.job == end_job_q)
+  else $error("fsh_cmd_chk: job end for slot %0d, expected slot %0d", ow_cmd_end.job, end_job_q);
+
+  // Table RAM halves
+  a_table_write_free :
+  assert property (cmd_idx_table_we |-> idx_cmd_half_free[cmd_idx_table_half])
+  else $error("fsh_cmd_chk: table write to half %0d while it is not free", cmd_idx_table_half);
+
+  a_half_cleared :
+  assert property (idx_fire |-> ##2 !idx_cmd_half_free[$past(cmd_idx_job.table_half, 2)])
+  else $error("fsh_cmd_chk: half still free two cycles after its job token");
+
+endmodule
+
+bind fsh_cmd fsh_cmd_chk u_fsh_cmd_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .irq                 (irq),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .cmd_issue_creq_valid(cmd_issue_creq_valid),
+    .issue_cmd_creq_ready(issue_cmd_creq_ready),
+    .cmd_issue_creq      (cmd_issue_creq),
+    .cmd_idx_job_valid   (cmd_idx_job_valid),
+    .idx_cmd_job_ready   (idx_cmd_job_ready),
+    .cmd_idx_job         (cmd_idx_job),
+    .cmd_idx_table_we    (cmd_idx_table_we),
+    .cmd_idx_table_half  (cmd_idx_table_half),
+    .idx_cmd_half_free   (idx_cmd_half_free),
+    .cmd_ow_job_valid    (cmd_ow_job_valid),
+    .ow_cmd_job_ready    (ow_cmd_job_ready),
+    .cmd_ow_job          (cmd_ow_job),
+    .ow_cmd_end_valid    (ow_cmd_end_valid),
+    .ow_cmd_end          (ow_cmd_end),
+    .cmd_spad_ecc_clear  (cmd_spad_ecc_clear),
+    .jobs_q              (jobs_q),
+    .cq_count            (cq_count),
+    .end_valid_q         (end_valid_q),
+    .cq_push_ready       (cq_push_ready)
+);
