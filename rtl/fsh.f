@@ -1,5 +1,7 @@
 rtl/fsh_pkg.sv
 rtl/fsh_secded_pkg.sv
+rtl/fsh_idx_pkg.sv
+rtl/fsh_idx_recip_pkg.sv
 rtl/fsh_secded_enc.sv
 rtl/fsh_secded_dec.sv
 rtl/fsh_fifo.sv
@@ -8,4 +10,37 @@ rtl/fsh_rr_arb.sv
 rtl/fsh_rst_sync.sv
 rtl/fsh_ram_sp.sv
 rtl/fsh_ram_1r1w.sv
+rtl/fsh_fp32_add.sv
+rtl/fsh_fp32_mul.sv
+rtl/fsh_bf16_mul.sv
+rtl/fsh_fp16_to_fp32.sv
+rtl/fsh_bf16_to_fp32.sv
+rtl/fsh_fp32_to_bf16.sv
+rtl/fsh_u8_to_fp32.sv
+rtl/fsh_cmd_regs.sv
+rtl/fsh_cmd_fetch.sv
+rtl/fsh_cmd.sv
+rtl/fsh_idx_queue.sv
+rtl/fsh_idx_recip.sv
+rtl/fsh_idx_off.sv
+rtl/fsh_idx_walk.sv
+rtl/fsh_idx_list.sv
+rtl/fsh_idx_bag.sv
+rtl/fsh_idx_row.sv
+rtl/fsh_idx.sv
+rtl/fsh_issue.sv
+rtl/fsh_rob_rport.sv
+rtl/fsh_rob_win.sv
+rtl/fsh_rob.sv
+rtl/fsh_deq.sv
+rtl/fsh_pool.sv
+rtl/fsh_spad.sv
+rtl/fsh_ia_pe.sv
+rtl/fsh_ia_comb.sv
+rtl/fsh_ia_seq.sv
+rtl/fsh_ia_feed.sv
+rtl/fsh_ia_out.sv
+rtl/fsh_ia.sv
+rtl/fsh_flat.sv
+rtl/fsh_ow.sv
 rtl/fsh_top.sv

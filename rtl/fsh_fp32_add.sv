@@ -160,7 +160,7 @@ module fsh_fp32_add
     align_d.exponent = order_s1.exponent;
     align_d.larger = order_s1.larger;
     align_d.smaller = {smaller_wide[WIDE_W-1-:SIG_W+2], |smaller_wide[SHIFT_MAX-3:0]};
-    align_d.limit = (shift_limit < EXP_W'(EXT_W)) ? (EXT_W'(1) << (EXT_W - 1 - shift_limit)) : '0;
+    align_d.limit = (shift_limit < EXP_W'(EXT_W)) ? (EXT_W'(1) << (EXT_W - 1 - 32'(shift_limit))) : '0;
   end
 
   always_ff @(posedge clk) begin

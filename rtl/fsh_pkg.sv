@@ -345,6 +345,7 @@ package fsh_pkg;
   localparam int ROB_BANK_DEPTH = ROB_PORT_BEATS / ROB_BANKS;
   localparam int ROB_BANK_ADDR_W = $clog2(ROB_BANK_DEPTH);
   localparam int ROB_SLOTS = 4;
+  localparam int ROB_BAG_QUEUE = 16;
   localparam int ROB_SLOT_W = $clog2(ROB_SLOTS);
   localparam int ROB_BURSTS_W = 2;
   localparam int ROB_PIECE_W = 3;

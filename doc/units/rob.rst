@@ -1,0 +1,277 @@
+=====================================
+Row request issuer and reorder buffer
+=====================================
+
+The issuer (``fsh_issue``) turns row requests into AXI read bursts and the
+reorder buffer (``fsh_rob``) lands the returning beats and releases every row
+as a sequence of pieces in bag order. Together they keep the read ports
+busy while rows of different bags return in any order. The reorder buffer
+is split into the read-data ports (``fsh_rob_rport``, one per read port) and
+the release window (``fsh_rob_win``).
+
+Reservation
+===========
+
+A row request is accepted only when the issuer holds everything the row
+will need: a row-table entry, consecutive data-store beats on one port and
+one ID on that port (two when the row crosses a 4 KB page). The issuer keeps
+these as credits and takes them in the cycle it accepts the request.
+
+=====================  ==============  ===========================================
+Credit                 Reset value     Returned by
+=====================  ==============  ===========================================
+row-table entries      256             entry free, in allocation order
+data-store beats       512 a port      entry free, with the row's port and beats
+row-burst IDs          IDS_PER_PORT    ID free, on the burst's RLAST
+=====================  ==============  ===========================================
+
+Entries are numbered in row-request order. The port is the one with more
+free data-store beats among the ports that can take the row, and ties
+alternate. A poisoned request takes an entry but no port, no beats and no
+ID, and issues no read. A row that crosses a 4 KB page is queued once and
+leaves as two bursts on the same port, the first up to the page end.
+
+Each port has a two-row queue and an address register. The concrete ID is
+picked when a burst is loaded into the address register, as the lowest idle
+ID of the port. The credit taken at reservation guarantees that one exists.
+On port 0 the address register is shared round robin between row bursts and
+control reads, and the four control requesters are served round robin among
+themselves, so neither kind can starve the other.
+
+Messages between issuer and reorder buffer
+==========================================
+
+All messages leave registers and need no ready, because the receiver always
+has room. The structs are in the issue and reorder buffer block of
+``fsh_pkg``.
+
+============================  =========  ===============================================
+Signal                        Type       Meaning
+============================  =========  ===============================================
+``issue_rob_alloc``           alloc      row-table entry, port, first beat, beats,
+                                         granule, bursts, poison, error and weight
+``issue_rob_burst[p]``        burst      ID-table write after ``ARVALID`` and
+                                         ``ARREADY``, also for control reads
+``rob_issue_free``            free       entry returned, with its data-store beats
+``rob_issue_id_free_id[p]``   ID         row-burst ID returned after RLAST
+============================  =========  ===============================================
+
+The allocation register is written in the cycle the row enters the port
+queue, so the row table is written before the burst can leave. The ID-table
+write follows the address handshake by one cycle and every beat is
+registered once before its ID is looked up, so the table is written before
+the first beat is looked up. The Murphi message model relies on both.
+
+Data store and ID tables
+========================
+
+Each port has 512 beats of 512 bits in four banks of 128 beats, bank = beat
+address mod 4. A row takes consecutive beat addresses (modulo 512), so any
+three consecutive beats of a row are in three different banks and are read
+in one cycle. Beats are written in the same cycle pattern on both ports, a
+beat a cycle each, and reads never touch a beat that is being written,
+because a row is read only after it has fully arrived and the space of a
+released row is reused only after the release read.
+
+The R channel is registered, then its ID is looked up in the port's ID
+table, and the beat is written in the next cycle. The ID table holds, per
+ID, the row-table entry, the data-store address of the next beat and the
+beat that carries the scale and bias. The beat address is incremented on
+every beat, so beats of different IDs may interleave freely. The scale and
+bias word (``sb_word`` of the request, a 64-bit word of beat ``sb_beat``) is
+written into the port's scale-and-bias RAM, indexed by entry, in the cycle
+its beat is written.
+
+A beat with ``RID[6]`` set goes to ``rob_ctl_resp`` when its control read is
+outstanding. The reorder buffer keeps one outstanding flag per control ID
+({requester, tag}) and per row-burst ID. A beat on an ID without a
+transaction outstanding, a row ID at or above ``IDS_PER_PORT``, or a control
+ID on port 1 is dropped and pulses ``rob_cmd_stray``.
+
+Row completion is kept in flops, one count of incomplete bursts and one
+error flag per entry. SLVERR or DECERR on any beat sets the error flag, and
+the row's pieces carry ``poison`` and ``RD_ERR``. The last burst of a row
+raises a completion event that the release window snoops one cycle later.
+
+Window admission
+================
+
+Bag tokens wait in a 16-entry queue, then take one of four window slots in
+bag order. The reorder buffer numbers samples itself. The serial starts at 0
+after reset and advances at every bag whose feature is 0, which you must
+therefore send first in every sample. The oldest slot not yet admitted is
+admitted when all of the following hold in the same cycle:
+
+* ``spad_rob_granted`` minus its serial, modulo 8, is 1 to 4,
+* for a bag with rows, enough accumulators are idle (an accumulator freed in
+  this cycle counts as idle),
+* no accumulator is held by a bag that uses the multiplier the other way,
+  mean against weighted sum,
+* for the last bag of a sample, ``spad_rob_written`` minus its serial, modulo
+  8, is 0 to 3.
+
+An admitted bag with rows gets the C lowest idle accumulators, chunk c on
+the c-th of them. A slot that is waiting for admission already fetches its
+row heads, so its first piece can leave two cycles after admission.
+
+Row numbers
+===========
+
+The window must know when a row of a slot has been allocated. Rows are
+numbered with a 36-bit count in request order. A slot fetches its next row
+once the allocation count is ahead of the row's number by 1 to 2^35. The
+count is wide because a token can run ahead of allocation by the rows of up
+to four window bags of up to 2^32 rows each. Comparing entry numbers alone
+would mistake an older row in the same entry for the wanted one.
+
+Release
+=======
+
+Each slot keeps the heads of its next two rows (row-table fields, arrival
+and error flags), fetched from the row table one per cycle and tracked by
+the completion events. A slot can release when it is admitted and its
+current row has arrived, or when it holds an empty bag. Pieces are chosen
+round robin among such slots, one per enabled cycle.
+
+================  ===================  =====================================
+Format            Elements a piece     Bytes a piece
+================  ===================  =====================================
+FP32              32, ``half`` set on  128
+                  odd pieces
+FP16, BF16        64                   128
+INT8              64                   64
+INT4              64                   32
+================  ===================  =====================================
+
+A row of D elements gives ceil(D/32) pieces in FP32 and ceil(D/64)
+otherwise. The first byte of piece k is at the row's granule offset plus k
+times the bytes a piece, and the piece carries the beat holding that byte,
+the two beats after it (those inside the row are read) and ``gran``.
+``last_piece`` marks the last piece of a row. An empty bag gives C pieces
+with ``empty``, ``first_row`` and ``last_row`` set and no accumulator.
+Poisoned rows, and rows of poisoned bags, are released in full but their
+data are not read. ``err`` is the lowest nonzero code of the bag's, the
+request's, and ``RD_ERR`` for a failed read.
+
+A piece into an accumulator sets a counter for the lanes it uses (both
+halves, or one half in FP32) to ``FP_ADD_STAGES`` minus 1. The counters
+count down in enabled cycles and a piece may leave only when its counters
+are zero. The selection, the data-store read and the release register form
+the first three stages of the common-enable pipeline, so nothing moves
+while ``pool_pipe_en`` is low and the spacing at release is the spacing at
+the adders.
+
+Free scheme
+===========
+
+A row is marked released when its last piece is selected. A tail pointer
+walks the row table in allocation order, one entry a cycle, and returns
+each released entry with its port and beats. Because every port allocates
+its beats in the same order, this frees each port's data store in order
+and no space is lost. Space is held a little longer than needed when a
+younger bag finishes first, which costs capacity but cannot deadlock: the
+oldest unreleased row belongs to the oldest unfinished bag, which holds a
+slot and depends only on older bags.
+
+Murphi models
+=============
+
+Two models in ``model/`` are run by ``make model`` (rumur, outside CI).
+
+================================  =================  ================
+Model                             States             Time (8 threads)
+================================  =================  ================
+``issue_rob_messages``            232,944            about 20 s
+``rob_release``                   2,582,352          about 3 min
+================================  =================  ================
+
+The message model has two ports, two IDs a port, two row-table entries,
+two data-store beats a port and one control tag. The memory returns any
+beat of any live burst with or without an error, and may send one stray
+beat. It checks that no live ID is reissued, that every beat reaches its
+own row, that errors are not lost, that rows are released once and in
+order, that entries, beats and IDs are conserved, and that the engine can
+always drain. It leaves out the port choice (any port that fits is tried),
+burst lengths above two beats, the scale and bias, and the timing between
+the allocation, the address and the ID-table write, which it takes as the
+order stated above. A run with three entries takes about eight minutes,
+so it was cut to two.
+
+The release model is cycle accurate. It has three bags over two samples,
+up to two rows a bag, one or two chunks a bag, three entries, two window
+slots with two queued row heads each, two accumulators, a spacing of two
+enabled cycles and a 16-value row count. Every cycle it may allocate a row
+(poisoned or not), complete one row, offer a token, grant a slot, write a
+bag and enable or stall the pipeline. It checks that rows are released
+after they arrive, once and in bag order, that bags are admitted in order
+and under the admission rules, that a piece goes only to its own bag's
+accumulator, that entries are conserved, and that the run always
+completes. It leaves out the data store, the free of data-store beats, a
+second completion in one cycle, FP32 halves, the modulo-8 serials and the
+fact that the allocation reaches the reorder buffer one cycle after the
+issuer takes it.
+
+Neither model found a fault in the design as written. While writing the
+release model two hazards had to be settled, and the model shows that
+removing either handling breaks the design:
+
+* A completion event in the cycle a fetched row head is written into its
+  slot must be merged into that write. Without it the row is never seen
+  as arrived and the run deadlocks.
+* The allocation flag of a slot is recomputed for the next row in the
+  cycle the slot fetches, otherwise the following row is fetched before it
+  is allocated.
+
+Both are covered by random timing in the unit test, and the second also by
+a directed case in which bag tokens run far ahead of a 600-row bag.
+
+Unit test
+=========
+
+``make test-rob`` builds the issuer and reorder buffer with two ports and 64
+IDs (all phases with seed 1, the mixed phase with seed 2) and with one port
+and four IDs (mixed phase, seed 3). The testbench checks every piece against
+a model written from the specification.
+
+================  ==========================================================
+Phase             Case
+================  ==========================================================
+mixed             random formats, D, modes, bag sizes, poisoned requests and
+                  bags, failed beats shared by two rows, out-of-order and
+                  interleaved return, address and pipeline stalls, control
+                  reads on all requesters, stray beats
+split             FP32 and INT8 rows across 4 KB pages, one failed
+int8_d16          INT8 rows at D = 16 completing on both ports in one cycle
+slverr_last       SLVERR on a bag's last row, returned after the next bag
+full              every entry reserved and both data stores full
+rate_*            release rate with every row present: INT8 D = 64 with four
+                  bags, BF16 D = 128 with two, FP32 D = 16 with one
+admission         mean and weighted-sum jobs, held ``spad_rob_written``,
+                  slow slot grants and accumulator frees
+starve_d16/d256   first table row of samples 0 and 1 returned 3,000 cycles
+                  late, two features
+far_ahead         a 600-row bag with tokens ahead of allocation
+================  ==========================================================
+
+``make test-rob_gather`` measures release throughput at BF16 D = 128 with
+three features and 32 rows a table bag, 180 to 220 cycles of memory
+latency, random return order and 10% address stalls, with seed 4. The
+pooling model frees a bag's accumulators 12 enabled cycles after its last
+piece, which is the test's pass condition. Other latencies are set with
+``+pool_lat``.
+
+=============================  ==================
+Pooling free latency (cycles)  Pieces a cycle
+=============================  ==================
+4                              0.915
+8                              0.880
+12                             0.848
+16                             0.817
+=============================  ==================
+
+The 90% target is not met. Nearly all of the loss is at bag changes. At
+D = 128 two bags fill the four accumulators, and a new bag waits until the
+pooling unit has written the previous bag, so for that time only one bag
+releases, at half rate. The dense bag of every sample costs the same as a
+table bag. The release rates with every row present (0.94 to 0.97) show
+that the reorder buffer itself sustains the rate within a bag.

@@ -1,0 +1,139 @@
+// Row request issuer checker
+
+module fsh_issue_chk
+  import fsh_pkg::*;
+#(
+    parameter int NUM_RD_PORTS = DEFAULT_NUM_RD_PORTS,
+    parameter int IDS_PER_PORT = DEFAULT_IDS_PER_PORT
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         issue_idx_row_ready,
+    input logic                                         issue_cmd_creq_ready,
+    input logic       [             2:0]                issue_idx_creq_ready,
+    input logic       [NUM_RD_PORTS-1:0]                m_axi_rd_arvalid,
+    input logic       [NUM_RD_PORTS-1:0]                m_axi_rd_arready,
+    input logic       [NUM_RD_PORTS-1:0][   ADDR_W-1:0] m_axi_rd_araddr,
+    input logic       [NUM_RD_PORTS-1:0][ AXI_ID_W-1:0] m_axi_rd_arid,
+    input logic       [NUM_RD_PORTS-1:0][AXI_LEN_W-1:0] m_axi_rd_arlen,
+    input logic       [NUM_RD_PORTS-1:0][          2:0] m_axi_rd_arsize,
+    input logic       [NUM_RD_PORTS-1:0][          1:0] m_axi_rd_arburst,
+    input logic                                         issue_rob_alloc_valid,
+    input rob_alloc_t                                   issue_rob_alloc,
+    input logic       [NUM_RD_PORTS-1:0]                rob_issue_id_free_valid,
+    input logic       [NUM_RD_PORTS-1:0][  RD_ID_W-1:0] rob_issue_id_free_id
+);
+
+  // Skip the first edge, which can come before any reset edge in simulation
+  bit edge_seen = 1'b0;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
+      (m_axi_rd_arvalid == '0) && !issue_idx_row_ready && !issue_cmd_creq_ready &&
+      (issue_idx_creq_ready == '0) && !issue_rob_alloc_valid)
+  else $error("fsh_issue_chk: valid or ready set during reset");
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Track the row IDs in flight
+  logic [NUM_RD_PORTS-1:0][IDS_PER_PORT-1:0] id_live_q;
+  logic [NUM_RD_PORTS-1:0] ar_fire;
+  logic [NUM_RD_PORTS-1:0] ar_row;
+  logic [NUM_RD_PORTS-1:0] ar_reissue;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      ar_fire[p] = m_axi_rd_arvalid[p] && m_axi_rd_arready[p];
+      ar_row[p] = !m_axi_rd_arid[p][AXI_ID_W-1];
+      ar_reissue[p] = ar_fire[p] && ar_row[p] &&
+                      (int'(m_axi_rd_arid[p][RD_ID_W-1:0]) < IDS_PER_PORT) &&
+                      id_live_q[p][m_axi_rd_arid[p][RD_ID_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_live_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        for (int i = 0; i < IDS_PER_PORT; i++) begin
+          if (ar_fire[p] && ar_row[p] && (m_axi_rd_arid[p][RD_ID_W-1:0] == RD_ID_W'(i))) begin
+            id_live_q[p][i] <= 1'b1;
+          end else if (rob_issue_id_free_valid[p] && (rob_issue_id_free_id[p] == RD_ID_W'(i))) begin
+            id_live_q[p][i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_port
+    a_ar_hold :
+    assert property (m_axi_rd_arvalid[p] && !m_axi_rd_arready[p] |=> m_axi_rd_arvalid[p] && $stable(
+        m_axi_rd_araddr[p]
+    ) && $stable(
+        m_axi_rd_arid[p]
+    ) && $stable(
+        m_axi_rd_arlen[p]
+    ))
+    else $error("fsh_issue_chk: port %0d address changed while stalled", p);
+
+    a_ar_shape :
+    assert property (m_axi_rd_arvalid[p] |->
+        (m_axi_rd_arsize[p] == AXI_SIZE_64B) && (m_axi_rd_arburst[p] == AXI_BURST_INCR) &&
+        (m_axi_rd_araddr[p][BEAT_OFFSET_W-1:0] == '0))
+    else $error("fsh_issue_chk: port %0d burst shape", p);
+
+    a_ar_page :
+    assert property (m_axi_rd_arvalid[p] |->
+        (int'(m_axi_rd_araddr[p][11:BEAT_OFFSET_W]) + int'(m_axi_rd_arlen[p]) < PAGE_BEATS))
+    else $error("fsh_issue_chk: port %0d burst crosses 4 KB", p);
+
+    a_row_burst :
+    assert property (m_axi_rd_arvalid[p] && ar_row[p] |->
+        (int'(m_axi_rd_arid[p][RD_ID_W-1:0]) < IDS_PER_PORT) &&
+        (int'(m_axi_rd_arlen[p]) < ROW_BEATS_MAX))
+    else $error("fsh_issue_chk: port %0d row burst ID or length", p);
+
+    a_ctl_port0 :
+    assert property (m_axi_rd_arvalid[p] && !ar_row[p] |->
+        (p == 0) && (int'(m_axi_rd_arlen[p]) < CTRL_MAX_BEATS))
+    else $error("fsh_issue_chk: control read on port %0d or too long", p);
+
+    a_no_live_reissue :
+    assert property (!ar_reissue[p])
+    else $error("fsh_issue_chk: port %0d reissued live ID %0d", p, m_axi_rd_arid[p]);
+
+    a_free_live :
+    assert property (rob_issue_id_free_valid[p] |-> id_live_q[p][rob_issue_id_free_id[p]])
+    else $error("fsh_issue_chk: port %0d freed idle ID %0d", p, rob_issue_id_free_id[p]);
+  end
+
+endmodule
+
+bind fsh_issue fsh_issue_chk #(
+    .NUM_RD_PORTS(NUM_RD_PORTS),
+    .IDS_PER_PORT(IDS_PER_PORT)
+) u_fsh_issue_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .issue_idx_row_ready    (issue_idx_row_ready),
+    .issue_cmd_creq_ready   (issue_cmd_creq_ready),
+    .issue_idx_creq_ready   (issue_idx_creq_ready),
+    .m_axi_rd_arvalid       (m_axi_rd_arvalid),
+    .m_axi_rd_arready       (m_axi_rd_arready),
+    .m_axi_rd_araddr        (m_axi_rd_araddr),
+    .m_axi_rd_arid          (m_axi_rd_arid),
+    .m_axi_rd_arlen         (m_axi_rd_arlen),
+    .m_axi_rd_arsize        (m_axi_rd_arsize),
+    .m_axi_rd_arburst       (m_axi_rd_arburst),
+    .issue_rob_alloc_valid  (issue_rob_alloc_valid),
+    .issue_rob_alloc        (issue_rob_alloc),
+    .rob_issue_id_free_valid(rob_issue_id_free_valid),
+    .rob_issue_id_free_id   (rob_issue_id_free_id)
+);

@@ -1,0 +1,1192 @@
+// Issuer and reorder buffer testbench
+
+`timescale 1ns / 1ps
+
+module tb_rob;
+  import fsh_pkg::*;
+
+  parameter int NUM_RD_PORTS = 2;
+  parameter int IDS_PER_PORT = 64;
+
+  localparam int P = NUM_RD_PORTS;
+  localparam int CTL_TAGS = 1 << CTRL_TAG_W;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  int errors = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", cycle, msg);
+  endtask
+
+  // Design under test
+  logic row_valid_q;
+  logic issue_idx_row_ready;
+  rowreq_t row_data_q;
+  logic cmd_creq_valid_q;
+  logic issue_cmd_creq_ready;
+  creq_t cmd_creq_q;
+  logic [2:0] idx_creq_valid_q;
+  logic [2:0] issue_idx_creq_ready;
+  creq_t idx_creq_q[3];
+  logic [P-1:0] arvalid;
+  logic [P-1:0] arready_q;
+  logic [P-1:0][ADDR_W-1:0] araddr;
+  logic [P-1:0][AXI_ID_W-1:0] arid;
+  logic [P-1:0][AXI_LEN_W-1:0] arlen;
+  logic [P-1:0][2:0] arsize;
+  logic [P-1:0][1:0] arburst;
+  logic [P-1:0] rvalid_q;
+  logic [P-1:0] rready;
+  logic [P-1:0][AXI_ID_W-1:0] rid_q;
+  logic [P-1:0][AXI_DATA_W-1:0] rdata_q;
+  logic [P-1:0][1:0] rresp_q;
+  logic [P-1:0] rlast_q;
+  logic alloc_valid;
+  rob_alloc_t alloc;
+  logic [P-1:0] burst_valid;
+  rob_burst_t [P-1:0] burst;
+  logic free_valid;
+  rob_free_t free;
+  logic [P-1:0] id_free_valid;
+  logic [P-1:0][RD_ID_W-1:0] id_free_id;
+  logic ctl_valid;
+  cresp_t ctl_resp;
+  logic bag_valid_q;
+  logic rob_idx_bag_ready;
+  bag_t bag_data_q;
+  logic deq_valid;
+  rel_t deq_piece;
+  logic pipe_en_q;
+  logic [NUM_ACC-1:0] acc_free_q;
+  logic [SERIAL_W-1:0] granted_out;
+  logic [SERIAL_W-1:0] written_out;
+  logic stray;
+
+  fsh_issue #(
+      .NUM_RD_PORTS(NUM_RD_PORTS),
+      .IDS_PER_PORT(IDS_PER_PORT)
+  ) u_issue (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .idx_issue_row_valid    (row_valid_q),
+      .issue_idx_row_ready    (issue_idx_row_ready),
+      .idx_issue_row          (row_data_q),
+      .cmd_issue_creq_valid   (cmd_creq_valid_q),
+      .issue_cmd_creq_ready   (issue_cmd_creq_ready),
+      .cmd_issue_creq         (cmd_creq_q),
+      .idx_issue_creq_valid   (idx_creq_valid_q),
+      .issue_idx_creq_ready   (issue_idx_creq_ready),
+      .idx_issue_creq         (idx_creq_q),
+      .m_axi_rd_arvalid       (arvalid),
+      .m_axi_rd_arready       (arready_q),
+      .m_axi_rd_araddr        (araddr),
+      .m_axi_rd_arid          (arid),
+      .m_axi_rd_arlen         (arlen),
+      .m_axi_rd_arsize        (arsize),
+      .m_axi_rd_arburst       (arburst),
+      .issue_rob_alloc_valid  (alloc_valid),
+      .issue_rob_alloc        (alloc),
+      .issue_rob_burst_valid  (burst_valid),
+      .issue_rob_burst        (burst),
+      .rob_issue_free_valid   (free_valid),
+      .rob_issue_free         (free),
+      .rob_issue_id_free_valid(id_free_valid),
+      .rob_issue_id_free_id   (id_free_id)
+  );
+
+  fsh_rob #(
+      .NUM_RD_PORTS(NUM_RD_PORTS),
+      .IDS_PER_PORT(IDS_PER_PORT)
+  ) u_rob (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .m_axi_rd_rvalid        (rvalid_q),
+      .m_axi_rd_rready        (rready),
+      .m_axi_rd_rid           (rid_q),
+      .m_axi_rd_rdata         (rdata_q),
+      .m_axi_rd_rresp         (rresp_q),
+      .m_axi_rd_rlast         (rlast_q),
+      .rob_ctl_resp_valid     (ctl_valid),
+      .rob_ctl_resp           (ctl_resp),
+      .idx_rob_bag_valid      (bag_valid_q),
+      .rob_idx_bag_ready      (rob_idx_bag_ready),
+      .idx_rob_bag            (bag_data_q),
+      .rob_deq_valid          (deq_valid),
+      .rob_deq_piece          (deq_piece),
+      .pool_pipe_en           (pipe_en_q),
+      .pool_rob_acc_free      (acc_free_q),
+      .spad_rob_granted       (granted_out),
+      .spad_rob_written       (written_out),
+      .rob_cmd_stray          (stray),
+      .issue_rob_alloc_valid  (alloc_valid),
+      .issue_rob_alloc        (alloc),
+      .issue_rob_burst_valid  (burst_valid),
+      .issue_rob_burst        (burst),
+      .rob_issue_free_valid   (free_valid),
+      .rob_issue_free         (free),
+      .rob_issue_id_free_valid(id_free_valid),
+      .rob_issue_id_free_id   (id_free_id)
+  );
+
+  // Memory contents, a hash of the byte address
+  function automatic logic [7:0] mem_byte(longint unsigned addr);
+    logic [63:0] x;
+    x = addr * 64'h9e37_79b9_7f4a_7c15;
+    return x[47:40] ^ x[23:16] ^ addr[7:0];
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] mem_beat(longint unsigned beat_addr);
+    logic [AXI_DATA_W-1:0] d;
+    for (int k = 0; k < BEAT_BYTES; k++) begin
+      d[8*k+:8] = mem_byte(beat_addr * BEAT_BYTES + longint'(k));
+    end
+    return d;
+  endfunction
+
+  // Test knobs
+  int ar_stall_pct;
+  int lat_base;
+  int lat_jitter;
+  int pipe_stall_pct;
+  int row_stall_pct;
+  int bag_stall_pct;
+  int pool_lat;
+  int ia_lat;
+  bit hold_grant;
+  bit hold_written;
+  int ctl_pct;
+  int stray_pct;
+  int bag_lag;
+
+  // Work: bags and rows in request order
+  typedef struct {
+    int job;
+    int sample;
+    int feature;
+    int last_feature;
+    bit last_sample;
+    fmt_e fmt;
+    mode_e mode;
+    int dim;
+    int rows;
+    int row0;
+    bit poison;
+    err_e err;
+    logic [31:0] recip;
+    int pieces;
+    int next_piece;
+    bit sent;
+    bit released;
+    bit written;
+    int acc[4];
+  } bag_s;
+
+  typedef struct {
+    longint unsigned addr;
+    bit poison;
+    err_e err;
+    logic [31:0] weight;
+    int bag;
+  } row_s;
+
+  bag_s bags[$];
+  row_s rows[$];
+  int bag_of[longint];
+  int sample_bags[int];
+  int sample_done[int];
+  int next_sample = 0;
+  int next_job = 0;
+  bit err_beat[longint];
+  int extra_lat[longint];
+
+  function automatic int elem_bytes_x2(fmt_e fmt);
+    case (fmt)
+      FMT_FP32: return 8;
+      FMT_FP16, FMT_BF16: return 4;
+      FMT_INT8: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int payload_bytes(fmt_e fmt, int d);
+    return d * elem_bytes_x2(fmt) / 2;
+  endfunction
+
+  function automatic int row_bytes(fmt_e fmt, int d);
+    return payload_bytes(fmt, d) + (((fmt == FMT_INT8) || (fmt == FMT_INT4)) ? 8 : 0);
+  endfunction
+
+  function automatic int row_pitch(fmt_e fmt, int d);
+    return (row_bytes(fmt, d) + 15) / 16 * 16;
+  endfunction
+
+  function automatic int row_pieces(fmt_e fmt, int d);
+    return (fmt == FMT_FP32) ? (d + 31) / 32 : (d + 63) / 64;
+  endfunction
+
+  function automatic longint key_of(int job, int sample, int feature);
+    return (longint'(job) << 32) | (longint'(sample & 16'hffff) << 8) | longint'(feature);
+  endfunction
+
+  function automatic err_e err_merge(err_e a, err_e b);
+    if (a == ERR_NONE) return b;
+    if ((b != ERR_NONE) && (b < a)) return b;
+    return a;
+  endfunction
+
+  // Row reads fail when any of their beats fails
+  function automatic bit row_rd_err(int r);
+    longint unsigned first;
+    longint unsigned last;
+    if (rows[r].poison) return 1'b0;
+    first = rows[r].addr / BEAT_BYTES;
+    last = (rows[r].addr + longint'(row_bytes(bags[rows[r].bag].fmt, bags[rows[r].bag].dim)) - 1) /
+        BEAT_BYTES;
+    for (longint unsigned b = first; b <= last; b++) begin
+      if (err_beat.exists(b)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Add a bag and its rows
+  task automatic add_bag(int job, int sample, int feature, int last_feature, bit last_sample,
+                         fmt_e fmt, mode_e mode, int d, int nrows, longint unsigned base,
+                         int index_span, bit poison, int row_poison_pct);
+    bag_s b;
+    int   bi;
+    b.job = job;
+    b.sample = sample;
+    b.feature = feature;
+    b.last_feature = last_feature;
+    b.last_sample = last_sample;
+    b.fmt = fmt;
+    b.mode = mode;
+    b.dim = d;
+    b.rows = nrows;
+    b.row0 = rows.size();
+    b.poison = poison;
+    b.err = poison ? ERR_OFFSET : ERR_NONE;
+    b.recip = $urandom();
+    b.pieces = (nrows == 0) ? (d + 63) / 64 : nrows * row_pieces(fmt, d);
+    b.next_piece = 0;
+    b.sent = 0;
+    b.released = 0;
+    b.written = 0;
+    for (int c = 0; c < 4; c++) b.acc[c] = -1;
+    bi = bags.size();
+    bags.push_back(b);
+    bag_of[key_of(job, sample, feature)] = bi;
+    if (!sample_bags.exists(sample)) begin
+      sample_bags[sample] = 0;
+      sample_done[sample] = 0;
+    end
+    sample_bags[sample] = sample_bags[sample] + 1;
+    for (int r = 0; r < nrows; r++) begin
+      row_s rw;
+      rw.addr = base + longint'($urandom_range(0, index_span - 1)) * longint'(row_pitch(fmt, d));
+      rw.poison = ($urandom_range(0, 99) < row_poison_pct);
+      rw.err = rw.poison ? ERR_IDX_RANGE : ERR_NONE;
+      rw.weight = $urandom();
+      rw.bag = bi;
+      rows.push_back(rw);
+    end
+  endtask
+
+  // Add a sample of f features: a dense row and table bags
+  task automatic add_sample(int job, bit last_sample, int f, mode_e mode, int d, fmt_e fmts[],
+                            int rows_min, int rows_max, int row_poison_pct, int bag_poison_pct);
+    int s;
+    s = next_sample++;
+    add_bag(job, s, 0, f - 1, last_sample, ($urandom_range(0, 1) != 0) ? FMT_FP32 : FMT_BF16, mode,
+            d, 1, 64'h10_0000_0000 + longint'(s) * 64'h400, 1, 1'b0, 0);
+    for (int t = 1; t < f; t++) begin
+      int n;
+      bit bp;
+      n  = $urandom_range(rows_min, rows_max);
+      bp = ($urandom_range(0, 99) < bag_poison_pct);
+      if (bp) n = 0;
+      add_bag(job, s, t, f - 1, last_sample, fmts[t%fmts.size()], mode, d, n,
+              64'h20_0000_0000 + longint'(t) * 64'h1_0000_0000, 4000, bp, row_poison_pct);
+    end
+  endtask
+
+  // Row request in the interface format
+  function automatic rowreq_t make_rowreq(int r);
+    rowreq_t q;
+    bag_s b;
+    int off;
+    int pay;
+    b = bags[rows[r].bag];
+    off = int'(rows[r].addr % BEAT_BYTES);
+    pay = payload_bytes(b.fmt, b.dim);
+    q = '0;
+    q.addr = rows[r].addr[ADDR_W-1:0];
+    q.beats = ROW_BEATS_W'((off + row_bytes(b.fmt, b.dim) + BEAT_BYTES - 1) / BEAT_BYTES);
+    q.poison = rows[r].poison;
+    q.err = rows[r].err;
+    q.weight = rows[r].weight;
+    q.sb_en = (b.fmt == FMT_INT8) || (b.fmt == FMT_INT4);
+    q.sb_beat = ROW_BEATS_W'((off + pay) / BEAT_BYTES);
+    q.sb_word = 3'(((off + pay) % BEAT_BYTES) / 8);
+    return q;
+  endfunction
+
+  function automatic bag_t make_bag(int bi);
+    bag_t t;
+    bag_s b;
+    b = bags[bi];
+    t = '0;
+    t.meta.job = JOB_W'(b.job);
+    t.meta.serial = '0;
+    t.meta.sample = SAMPLE_W'(b.sample);
+    t.meta.last_sample = b.last_sample;
+    t.meta.last_feature = FEAT_W'(b.last_feature);
+    t.meta.dim = DIM_W'(b.dim / 16 - 1);
+    t.feature = FEAT_W'(b.feature);
+    t.fmt = b.fmt;
+    t.mode = b.mode;
+    t.rows = BAG_LEN_W'(b.rows);
+    t.recip = b.recip;
+    t.poison = b.poison;
+    t.err = b.err;
+    return t;
+  endfunction
+
+  // Bag token and row request drivers
+  int bag_ptr = 0;
+  int row_ptr = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bag_valid_q <= 1'b0;
+      row_valid_q <= 1'b0;
+    end else begin
+      if (bag_valid_q && rob_idx_bag_ready) begin
+        bags[bag_ptr].sent = 1'b1;
+        bag_ptr++;
+      end
+      if (row_valid_q && issue_idx_row_ready) begin
+        row_ptr++;
+      end
+
+      // Tokens may trail the first rows of their bag by bag_lag rows
+      if (!bag_valid_q || rob_idx_bag_ready) begin
+        if ((bag_ptr < bags.size()) && ($urandom_range(
+                0, 99
+            ) >= bag_stall_pct) &&
+                ((bags[bag_ptr].rows == 0) ||
+                 (row_ptr >= bags[bag_ptr].row0 +
+                  ((bag_lag < bags[bag_ptr].rows) ? bag_lag : bags[bag_ptr].rows - 1)))) begin
+          bag_valid_q <= 1'b1;
+          bag_data_q  <= make_bag(bag_ptr);
+        end else begin
+          bag_valid_q <= 1'b0;
+        end
+      end
+
+      // The last row of a bag waits for the bag token
+      if (!row_valid_q || issue_idx_row_ready) begin
+        if ((row_ptr < rows.size()) && ($urandom_range(
+                0, 99
+            ) >= row_stall_pct) &&
+                ((row_ptr + 1 < bags[rows[row_ptr].bag].row0 + bags[rows[row_ptr].bag].rows) ||
+                 bags[rows[row_ptr].bag].sent)) begin
+          row_valid_q <= 1'b1;
+          row_data_q  <= make_rowreq(row_ptr);
+        end else begin
+          row_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Control read requesters
+  typedef struct {
+    bit live;
+    longint unsigned addr;
+    int len;
+    int got;
+  } ctl_s;
+
+  ctl_s ctl_rd[4][CTL_TAGS];
+  int ctl_issued = 0;
+  int ctl_done = 0;
+  int ctl_next_tag[4];
+
+  function automatic creq_t make_creq(int req, int tag);
+    creq_t c;
+    longint unsigned page;
+    int start;
+    int len;
+    page = 64'h30_0000_0000 + longint'($urandom_range(0, 255)) * 4096;
+    start = $urandom_range(0, 63);
+    len = $urandom_range(0, ((63 - start) < 15) ? (63 - start) : 15);
+    c.tag = CTRL_TAG_W'(tag);
+    c.addr = ADDR_W'(page + longint'(start) * 64);
+    c.len = AXI_LEN_W'(len);
+    ctl_rd[req][tag].live = 1'b1;
+    ctl_rd[req][tag].addr = page + longint'(start) * 64;
+    ctl_rd[req][tag].len = len;
+    ctl_rd[req][tag].got = 0;
+    ctl_issued++;
+    return c;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_creq_valid_q <= 1'b0;
+      idx_creq_valid_q <= '0;
+    end else begin
+      for (int req = 0; req < 4; req++) begin
+        logic v;
+        logic rdy;
+        v   = (req == 0) ? cmd_creq_valid_q : idx_creq_valid_q[req-1];
+        rdy = (req == 0) ? issue_cmd_creq_ready : issue_idx_creq_ready[req-1];
+        if (!v || rdy) begin
+          int tag;
+          tag = ctl_next_tag[req];
+          if (($urandom_range(0, 999) < ctl_pct) && !ctl_rd[req][tag].live) begin
+            creq_t c;
+            c = make_creq(req, tag);
+            ctl_next_tag[req] = (tag + 1) % CTL_TAGS;
+            if (req == 0) begin
+              cmd_creq_valid_q <= 1'b1;
+              cmd_creq_q <= c;
+            end else begin
+              idx_creq_valid_q[req-1] <= 1'b1;
+              idx_creq_q[req-1] <= c;
+            end
+          end else if (req == 0) begin
+            cmd_creq_valid_q <= 1'b0;
+          end else begin
+            idx_creq_valid_q[req-1] <= 1'b0;
+          end
+        end
+      end
+
+      // Check control responses
+      if (ctl_valid) begin
+        int req;
+        int tag;
+        req = int'(ctl_resp.requester);
+        tag = int'(ctl_resp.tag);
+        if (!ctl_rd[req][tag].live) begin
+          fail($sformatf("control response for idle requester %0d tag %0d", req, tag));
+        end else begin
+          longint unsigned beat;
+          beat = ctl_rd[req][tag].addr / BEAT_BYTES + longint'(ctl_rd[req][tag].got);
+          if (ctl_resp.data !== mem_beat(beat)) fail("control response data");
+          if (ctl_resp.err !== err_beat.exists(beat)) fail("control response error flag");
+          if (ctl_resp.last !== (ctl_rd[req][tag].got == ctl_rd[req][tag].len)) begin
+            fail("control response last flag");
+          end
+          ctl_rd[req][tag].got++;
+          if (ctl_resp.last) begin
+            ctl_rd[req][tag].live = 1'b0;
+            ctl_done++;
+          end
+        end
+      end
+    end
+  end
+
+  // AXI read memory, one per port
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    longint unsigned beat;
+    int len;
+    int sent;
+    longint ready;
+  } burst_s;
+
+  burst_s mq[P][$];
+  int strays_sent = 0;
+  int strays_seen = 0;
+  int both_last = 0;
+  longint ar_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready_q <= '0;
+      rvalid_q  <= '0;
+    end else begin
+      bit stray_done;
+      stray_done = 1'b0;
+      if (stray) strays_seen++;
+      if ((rvalid_q == '1) && (P > 1) && (rlast_q == '1)) both_last++;
+      for (int p = 0; p < P; p++) begin
+        int pick;
+        int n;
+        if (rready[p] !== 1'b1) fail($sformatf("rready low on port %0d", p));
+
+        // Accept addresses
+        if (arvalid[p] && arready_q[p]) begin
+          burst_s b;
+          int extra;
+          ar_count++;
+          foreach (mq[p][i]) begin
+            if (mq[p][i].id == arid[p])
+              fail($sformatf("port %0d ID %0h reissued while live", p, arid[p]));
+          end
+          b.id   = arid[p];
+          b.beat = araddr[p] / BEAT_BYTES;
+          b.len  = int'(arlen[p]) + 1;
+          b.sent = 0;
+          extra  = 0;
+          for (int k = 0; k < b.len; k++) begin
+            if (extra_lat.exists(
+                    b.beat + longint'(k)
+                ) && (extra_lat[b.beat+longint'(k)] > extra)) begin
+              extra = extra_lat[b.beat+longint'(k)];
+            end
+          end
+          b.ready = cycle + longint'(lat_base + $urandom_range(0, lat_jitter) + extra);
+          mq[p].push_back(b);
+        end
+        arready_q[p] <= ($urandom_range(0, 99) >= ar_stall_pct);
+
+        // Return one beat of a random ready burst
+        n = 0;
+        pick = -1;
+        foreach (mq[p][i]) begin
+          if (mq[p][i].ready <= cycle) begin
+            n++;
+            if ($urandom_range(1, n) == 1) pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          longint unsigned beat;
+          beat = mq[p][pick].beat + longint'(mq[p][pick].sent);
+          rvalid_q[p] <= 1'b1;
+          rid_q[p] <= mq[p][pick].id;
+          rdata_q[p] <= mem_beat(beat);
+          rresp_q[p] <= err_beat.exists(beat) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          rlast_q[p] <= (mq[p][pick].sent + 1 == mq[p][pick].len);
+          mq[p][pick].sent++;
+          if (mq[p][pick].sent == mq[p][pick].len) mq[p].delete(pick);
+        end else if (!stray_done && ($urandom_range(0, 999) < stray_pct)) begin
+          logic [AXI_ID_W-1:0] id;
+          bit busy;
+          // Pick an ID with nothing outstanding on this port
+          id   = AXI_ID_W'($urandom_range(0, 127));
+          busy = (arvalid[p] && (arid[p] == id));
+          foreach (mq[p][i]) if (mq[p][i].id == id) busy = 1'b1;
+          if (id[AXI_ID_W-1] && (p == 0) &&
+              ctl_rd[id[CTRL_REQ_W+CTRL_TAG_W-1:CTRL_TAG_W]][id[CTRL_TAG_W-1:0]].live) begin
+            busy = 1'b1;
+          end
+          if (!busy) begin
+            rvalid_q[p] <= 1'b1;
+            rid_q[p] <= id;
+            rdata_q[p] <= '0;
+            rresp_q[p] <= AXI_RESP_OKAY;
+            rlast_q[p] <= 1'b1;
+            strays_sent++;
+            stray_done = 1'b1;
+          end else begin
+            rvalid_q[p] <= 1'b0;
+          end
+        end else begin
+          rvalid_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Scratchpad and pooling unit models
+  longint en_count = 0;
+  int granted = 2;
+  int written = 0;
+  int acc_owner[NUM_ACC];
+  longint last_take[NUM_ACC][2];
+  typedef struct {
+    int bag;
+    longint due;
+  } done_s;
+  done_s pool_q[$];
+  longint grant_due[$];
+  int pieces_seen = 0;
+  longint first_piece = -1;
+  longint last_piece_cycle = -1;
+
+  assign granted_out = SERIAL_W'(granted);
+  assign written_out = SERIAL_W'(written);
+
+  // Check a piece against the expected one
+  task automatic check_piece(rel_t pc);
+    longint key;
+    int bi;
+    bag_s b;
+    int pidx;
+    int r;
+    int p;
+    int np;
+    int d;
+    bit fp32;
+    bit empty;
+    bit poison;
+    err_e err;
+    int chunk;
+    int half;
+    int gran;
+
+    key = key_of(int'(pc.meta.job), int'(pc.meta.sample), int'(pc.feature));
+    if (!bag_of.exists(key)) begin
+      fail($sformatf(
+           "piece of unknown bag job %0d sample %0d feature %0d",
+           pc.meta.job,
+           pc.meta.sample,
+           pc.feature
+           ));
+      return;
+    end
+    bi = bag_of[key];
+    b  = bags[bi];
+    if (b.next_piece >= b.pieces) begin
+      fail($sformatf("extra piece of bag %0d", bi));
+      return;
+    end
+    pidx = b.next_piece;
+    d = b.dim;
+    fp32 = (b.fmt == FMT_FP32);
+    np = row_pieces(b.fmt, d);
+    empty = (b.rows == 0);
+
+    // Admission rules seen at release
+    if (b.sample >= granted) fail($sformatf("bag %0d released before its sample owns a slot", bi));
+    if ((b.feature == b.last_feature) && (written < b.sample)) begin
+      fail($sformatf("last bag %0d released before earlier samples were written", bi));
+    end
+    if (pc.meta.serial !== SERIAL_W'(b.sample))
+      fail($sformatf("bag %0d serial %0d", bi, pc.meta.serial));
+    if ((pc.fmt !== b.fmt) || (pc.mode !== b.mode) || (pc.recip !== b.recip) ||
+        (pc.meta.last_feature !== FEAT_W'(b.last_feature)) || (pc.meta.dim !== DIM_W'(d / 16 - 1))) begin
+      fail($sformatf("bag %0d fields", bi));
+    end
+
+    if (empty) begin
+      chunk = pidx;
+      if ((pc.empty !== 1'b1) || (pc.chunk !== CHUNK_W'(chunk)) || (pc.first_row !== 1'b1) ||
+          (pc.last_row !== 1'b1) || (pc.last_piece !== (pidx == b.pieces - 1)) ||
+          (pc.poison !== b.poison) || (pc.err !== b.err)) begin
+        fail($sformatf("empty bag %0d piece %0d", bi, pidx));
+      end
+    end else begin
+      int off;
+      longint unsigned src;
+      int elems;
+      int span;
+      r = b.row0 + pidx / np;
+      p = pidx % np;
+      chunk = fp32 ? p / 2 : p;
+      half = fp32 ? p % 2 : 0;
+      off = int'(rows[r].addr % BEAT_BYTES) + p * ((b.fmt == FMT_INT8) ? 64 : (b.fmt == FMT_INT4) ? 32 : 128);
+      gran = (off / 16) % 4;
+      poison = b.poison || rows[r].poison || row_rd_err(r);
+      err = err_merge(err_merge(b.err, rows[r].err), row_rd_err(r) ? ERR_RD : ERR_NONE);
+      if ((pc.empty !== 1'b0) || (pc.chunk !== CHUNK_W'(chunk)) || (pc.half !== half[0]) ||
+          (pc.first_row !== (r == b.row0)) || (pc.last_row !== (r == b.row0 + b.rows - 1)) ||
+          (pc.last_piece !== (p == np - 1)) || (pc.poison !== poison) || (pc.err !== err) ||
+          (pc.weight !== rows[r].weight) || (pc.gran !== REL_GRAN_W'(gran))) begin
+        fail($sformatf(
+             "bag %0d row %0d piece %0d fields: chunk %0d half %0d first %0d last %0d lp %0d poison %0d err %0d gran %0d",
+             bi,
+             r - b.row0,
+             p,
+             pc.chunk,
+             pc.half,
+             pc.first_row,
+             pc.last_row,
+             pc.last_piece,
+             pc.poison,
+             pc.err,
+             pc.gran
+             ));
+      end
+
+      // Accumulator ownership and the multiplier barrier
+      if (bags[bi].acc[chunk] < 0) begin
+        for (int c = 0; c < 4; c++) begin
+          if (bags[bi].acc[c] == int'(pc.acc))
+            fail($sformatf("bag %0d uses accumulator %0d twice", bi, pc.acc));
+        end
+        if ((acc_owner[pc.acc] >= 0) && (acc_owner[pc.acc] != bi)) begin
+          fail($sformatf(
+               "bag %0d took accumulator %0d held by bag %0d", bi, pc.acc, acc_owner[pc.acc]));
+        end
+        bags[bi].acc[chunk] = int'(pc.acc);
+        acc_owner[pc.acc]   = bi;
+      end else if (bags[bi].acc[chunk] != int'(pc.acc)) begin
+        fail($sformatf("bag %0d chunk %0d moved accumulator", bi, chunk));
+      end
+      for (int a = 0; a < NUM_ACC; a++) begin
+        int o;
+        o = acc_owner[a];
+        if ((o >= 0) && (o < bi) &&
+            (((b.mode == MODE_MEAN) && (bags[o].mode == MODE_WSUM)) ||
+             ((b.mode == MODE_WSUM) && (bags[o].mode == MODE_MEAN)))) begin
+          fail($sformatf("bag %0d released while bag %0d uses the multiplier the other way", bi, o
+               ));
+        end
+      end
+
+      // Spacing in enabled cycles
+      for (int h = 0; h < 2; h++) begin
+        if (!fp32 || (h == half)) begin
+          if (en_count - last_take[pc.acc][h] < FP_ADD_STAGES) begin
+            fail($sformatf(
+                 "accumulator %0d lanes %0d reused after %0d cycles",
+                 pc.acc,
+                 h,
+                 en_count - last_take[pc.acc][h]
+                 ));
+          end
+          last_take[pc.acc][h] = en_count;
+        end
+      end
+
+      // Data and scale of good rows
+      if (!poison) begin
+        elems = fp32 ? 32 : 64;
+        if (d - p * elems < elems) elems = d - p * elems;
+        span = elems * elem_bytes_x2(b.fmt) / 2;
+        src = rows[r].addr + longint'(p * ((b.fmt == FMT_INT8) ? 64 : (b.fmt == FMT_INT4) ? 32 : 128));
+        for (int k = 0; k < span; k++) begin
+          if (pc.data[8*(gran*16+k)+:8] !== mem_byte(src + longint'(k))) begin
+            fail($sformatf("bag %0d row %0d piece %0d data byte %0d", bi, r - b.row0, p, k));
+            break;
+          end
+        end
+        if ((b.fmt == FMT_INT8) || (b.fmt == FMT_INT4)) begin
+          longint unsigned sa;
+          logic [63:0] sb;
+          sa = rows[r].addr + longint'(payload_bytes(b.fmt, d));
+          for (int k = 0; k < 8; k++) sb[8*k+:8] = mem_byte(sa + longint'(k));
+          if ({pc.bias, pc.scale} !== sb)
+            fail($sformatf("bag %0d row %0d scale and bias", bi, r - b.row0));
+        end
+      end
+    end
+
+    bags[bi].next_piece++;
+    if (bags[bi].next_piece == b.pieces) begin
+      done_s dn;
+      bags[bi].released = 1'b1;
+      dn.bag = bi;
+      dn.due = en_count + longint'(pool_lat);
+      pool_q.push_back(dn);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_en_q  <= 1'b0;
+      acc_free_q <= '0;
+    end else begin
+      logic [NUM_ACC-1:0] frees;
+      frees = '0;
+      if (pipe_en_q) begin
+        en_count++;
+        if (deq_valid) begin
+          check_piece(deq_piece);
+          pieces_seen++;
+          if (first_piece < 0) first_piece = cycle;
+          last_piece_cycle = cycle;
+        end
+      end
+
+      // Finish bags after the pooling latency
+      while ((pool_q.size() > 0) && (pool_q[0].due <= en_count)) begin
+        int bi;
+        bi = pool_q[0].bag;
+        void'(pool_q.pop_front());
+        for (int c = 0; c < 4; c++) begin
+          if (bags[bi].acc[c] >= 0) begin
+            frees[bags[bi].acc[c]] = 1'b1;
+            acc_owner[bags[bi].acc[c]] = -1;
+          end
+        end
+        bags[bi].written = 1'b1;
+        sample_done[bags[bi].sample] = sample_done[bags[bi].sample] + 1;
+      end
+      acc_free_q <= frees;
+
+      // Samples complete in order, then free their slot later
+      while (!hold_written && sample_bags.exists(
+          written
+      ) && (sample_done[written] == sample_bags[written])) begin
+        written++;
+        grant_due.push_back(cycle + longint'(ia_lat));
+      end
+      while (!hold_grant && (grant_due.size() > 0) && (grant_due[0] <= cycle)) begin
+        void'(grant_due.pop_front());
+        granted++;
+      end
+
+      pipe_en_q <= ($urandom_range(0, 99) >= pipe_stall_pct);
+    end
+  end
+
+  // White-box coverage of the full reorder buffer
+  int entries_full = 0;
+  int data_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_issue.entry_credit_q == '0) entries_full++;
+      for (int p = 0; p < P; p++) begin
+        if (u_issue.data_credit_q[p] < ROW_BEATS_MAX) data_full++;
+      end
+    end
+  end
+
+  // Run until every bag is written
+  task automatic run_phase(string name, longint limit);
+    longint start;
+    int pieces0;
+    start   = cycle;
+    pieces0 = pieces_seen;
+    $display("rob: phase %s, %0d bags, %0d rows", name, bags.size() - bag_ptr,
+             rows.size() - row_ptr);
+    while (1) begin
+      bit done;
+      @(posedge clk);
+      done = (bag_ptr == bags.size()) && (row_ptr == rows.size()) && (pool_q.size() == 0) &&
+             (ctl_issued == ctl_done);
+      for (int i = 0; i < bags.size(); i++) if (!bags[i].written) done = 0;
+      for (int p = 0; p < P; p++) if (mq[p].size() != 0) done = 0;
+      if (done) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("phase %s timed out after %0d cycles", name, limit));
+        for (int i = 0; i < bags.size(); i++) begin
+          if (!bags[i].written) begin
+            $display("  bag %0d sample %0d feature %0d rows %0d pieces %0d/%0d", i, bags[i].sample,
+                     bags[i].feature, bags[i].rows, bags[i].next_piece, bags[i].pieces);
+            break;
+          end
+        end
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("rob: phase %s done in %0d cycles, %0d pieces, %0d errors so far", name,
+             cycle - start, pieces_seen - pieces0, errors);
+  endtask
+
+  task automatic set_defaults();
+    ar_stall_pct = 10;
+    lat_base = 20;
+    lat_jitter = 40;
+    pipe_stall_pct = 20;
+    row_stall_pct = 10;
+    bag_stall_pct = 10;
+    pool_lat = 12;
+    ia_lat = 30;
+    hold_grant = 0;
+    hold_written = 0;
+    ctl_pct = 0;
+    stray_pct = 0;
+    bag_lag = 0;
+  endtask
+
+  // Phases
+  task automatic phase_mixed(int samples);
+    fmt_e fmts[];
+    mode_e mode;
+    int d;
+    int f;
+    set_defaults();
+    ctl_pct   = 30;
+    stray_pct = 5;
+    bag_lag   = 2;
+    for (int s = 0; s < samples;) begin
+      int job;
+      int n;
+      job = next_job++ % MAX_JOBS;
+      mode = mode_e'($urandom_range(0, 2));
+      d = 16 * $urandom_range(1, 16);
+      f = $urandom_range(2, 6);
+      fmts = new[5];
+      for (int k = 0; k < 5; k++) fmts[k] = fmt_e'($urandom_range(0, 4));
+      n = $urandom_range(1, 4);
+      for (int k = 0; k < n; k++) begin
+        add_sample(job, k == n - 1, f, mode, d, fmts, 0, 6, 4, 5);
+        s++;
+      end
+    end
+
+    // Fail a few beats, some of them shared by two rows
+    for (int i = row_ptr; i < rows.size(); i++) begin
+      if ($urandom_range(0, 99) < 3)
+        err_beat[rows[i].addr/BEAT_BYTES+longint'($urandom_range(0, 1))] = 1'b1;
+    end
+    run_phase("mixed", 200000);
+  endtask
+
+  task automatic phase_split();
+    fmt_e fmts[];
+    set_defaults();
+    fmts = new[1];
+
+    // Rows that straddle a 4 KB page
+    for (int s = 0; s < 12; s++) begin
+      int   sm;
+      int   job;
+      fmt_e fmt;
+      int   d;
+      job = next_job++ % MAX_JOBS;
+      sm  = next_sample++;
+      fmt = (s % 2 == 0) ? FMT_FP32 : FMT_INT8;
+      d   = (s % 2 == 0) ? 256 : 176;
+      add_bag(job, sm, 0, 1, 1'b1, FMT_BF16, MODE_SUM, d, 1,
+              64'h11_0000_0000 + longint'(sm) * 64'h400, 1, 1'b0, 0);
+      add_bag(job, sm, 1, 1, 1'b1, fmt, MODE_SUM, d, 6, 64'h0, 1, 1'b0, 0);
+      for (int r = rows.size() - 6; r < rows.size(); r++) begin
+        rows[r].addr = 64'h40_0000_0000 + longint'($urandom_range(1, 1000)) * 4096 -
+            longint'(16 * $urandom_range(1, 40));
+      end
+    end
+    err_beat[rows[rows.size()-2].addr/BEAT_BYTES+1] = 1'b1;
+    run_phase("split", 100000);
+  endtask
+
+  task automatic phase_int8_d16();
+    fmt_e fmts[];
+    set_defaults();
+    ar_stall_pct = 0;
+    lat_jitter = 0;
+    pipe_stall_pct = 0;
+    row_stall_pct = 0;
+    bag_stall_pct = 0;
+    fmts = new[1];
+    fmts[0] = FMT_INT8;
+    for (int s = 0; s < 40; s++)
+      add_sample(next_job % MAX_JOBS, s == 39, 4, MODE_SUM, 16, fmts, 6, 6, 0, 0);
+    next_job++;
+    run_phase("int8_d16", 50000);
+    $display("rob: rows completing on both ports in one cycle: %0d", both_last);
+    if ((P > 1) && (both_last == 0)) fail("no rows completed on both ports in one cycle");
+  endtask
+
+  task automatic phase_slverr_last();
+    fmt_e fmts[];
+    int sm;
+    int job;
+    int last_row;
+    set_defaults();
+    lat_jitter = 0;
+    job = next_job++ % MAX_JOBS;
+    sm = next_sample++;
+    add_bag(job, sm, 0, 2, 1'b1, FMT_BF16, MODE_MEAN, 64, 1, 64'h12_0000_0000, 1, 1'b0, 0);
+    add_bag(job, sm, 1, 2, 1'b1, FMT_BF16, MODE_MEAN, 64, 5, 64'h50_0000_0000, 1000, 1'b0, 0);
+    add_bag(job, sm, 2, 2, 1'b1, FMT_BF16, MODE_MEAN, 64, 5, 64'h60_0000_0000, 1000, 1'b0, 0);
+
+    // The last row of bag 1 fails and returns long after bag 2
+    last_row = rows.size() - 6;
+    rows[last_row].addr = 64'h70_0000_0000;
+    err_beat[rows[last_row].addr/BEAT_BYTES] = 1'b1;
+    extra_lat[rows[last_row].addr/BEAT_BYTES] = 400;
+    run_phase("slverr_last", 20000);
+  endtask
+
+  task automatic phase_full();
+    fmt_e fmts[];
+    set_defaults();
+    pipe_stall_pct = 100;
+    fmts = new[1];
+    fmts[0] = FMT_BF16;
+    for (int s = 0; s < 16; s++)
+      add_sample(next_job % MAX_JOBS, s == 15, 3, MODE_SUM, 32, fmts, 30, 40, 0, 0);
+    fmts[0] = FMT_FP32;
+    for (int s = 0; s < 16; s++)
+      add_sample(next_job % MAX_JOBS, s == 15, 3, MODE_SUM, 256, fmts, 8, 20, 0, 0);
+    next_job++;
+    fork
+      begin
+        repeat (3000) @(posedge clk);
+        pipe_stall_pct = 20;
+      end
+    join_none
+    run_phase("full", 200000);
+    $display("rob: cycles with every entry reserved: %0d, with a port's data store full: %0d",
+             entries_full, data_full);
+    if (entries_full == 0) fail("the row table never filled");
+    if (data_full == 0) fail("no data store filled");
+  endtask
+
+  task automatic phase_rate(string name, fmt_e fmt, int d, int f, int nrows, real min_rate);
+    fmt_e fmts[];
+    longint t0;
+    int p0;
+    real rate;
+    set_defaults();
+    pipe_stall_pct = 100;
+    ar_stall_pct = 0;
+    fmts = new[1];
+    fmts[0] = fmt;
+    add_sample(next_job++ % MAX_JOBS, 1'b1, f, MODE_SUM, d, fmts, nrows, nrows, 0, 0);
+
+    // Let every row land, then release at full rate
+    fork
+      begin
+        repeat (1500) @(posedge clk);
+        pipe_stall_pct = 0;
+      end
+    join_none
+    first_piece = -1;
+    p0 = pieces_seen;
+    run_phase(name, 20000);
+    rate = real'(pieces_seen - p0) / real'(last_piece_cycle - first_piece + 1);
+    $display("rob: %s release rate %.3f pieces a cycle", name, rate);
+    if (rate < min_rate) fail($sformatf("%s release rate %.3f below %.3f", name, rate, min_rate));
+  endtask
+
+  task automatic phase_admission();
+    fmt_e fmts[];
+    set_defaults();
+    ia_lat = 400;
+    pool_lat = 40;
+    fmts = new[2];
+    fmts[0] = FMT_INT8;
+    fmts[1] = FMT_FP16;
+
+    // Alternate mean and weighted-sum jobs with slow slot grants
+    for (int j = 0; j < 4; j++) begin
+      int job;
+      job = next_job++ % MAX_JOBS;
+      for (int s = 0; s < 3; s++) begin
+        add_sample(job, s == 2, 4, (j % 2 == 0) ? MODE_MEAN : MODE_WSUM, 64, fmts, 0, 4, 0, 0);
+      end
+    end
+    fork
+      begin
+        hold_written = 1;
+        repeat (800) @(posedge clk);
+        hold_written = 0;
+      end
+    join_none
+    run_phase("admission", 100000);
+  endtask
+
+  task automatic phase_starve(int d);
+    fmt_e fmts [];
+    int   first[$ ];
+    set_defaults();
+    lat_jitter = 5;
+    fmts = new[1];
+    fmts[0] = FMT_BF16;
+    for (int s = 0; s < 8; s++) begin
+      add_sample(next_job % MAX_JOBS, s == 7, 2, MODE_SUM, d, fmts, 2, 3, 0, 0);
+      if (s < 2) first.push_back(bags[bags.size()-1].row0);
+    end
+    next_job++;
+
+    // The first table row of samples 0 and 1 returns far behind the rest
+    foreach (first[i]) begin
+      rows[first[i]].addr = 64'h80_0000_0000 + longint'(i) * 4096;
+      extra_lat[rows[first[i]].addr/BEAT_BYTES] = 3000;
+    end
+    run_phase($sformatf("starve_d%0d", d), 50000);
+  endtask
+
+  task automatic phase_far_ahead();
+    fmt_e fmts[];
+    set_defaults();
+    fmts = new[1];
+    fmts[0] = FMT_INT4;
+
+    // A bag of 600 rows behind tokens that run far ahead of allocation
+    bag_lag = 0;
+    add_sample(next_job % MAX_JOBS, 1'b0, 2, MODE_SUM, 32, fmts, 600, 600, 2, 0);
+    for (int s = 0; s < 6; s++)
+      add_sample(next_job % MAX_JOBS, s == 5, 3, MODE_SUM, 32, fmts, 1, 3, 0, 0);
+    next_job++;
+    run_phase("far_ahead", 100000);
+  endtask
+
+  task automatic phase_throughput(int pool_latency);
+    fmt_e fmts[];
+    longint t0;
+    int p0;
+    real rate;
+    set_defaults();
+    lat_base = 180;
+    lat_jitter = 40;
+    ar_stall_pct = 10;
+    pipe_stall_pct = 0;
+    row_stall_pct = 0;
+    bag_stall_pct = 0;
+    pool_lat = pool_latency;
+    ia_lat = 20;
+    fmts = new[1];
+    fmts[0] = FMT_BF16;
+    for (int s = 0; s < 48; s++)
+      add_sample(next_job % MAX_JOBS, s == 47, 3, MODE_SUM, 128, fmts, 32, 32, 0, 0);
+    next_job++;
+    first_piece = -1;
+    p0 = pieces_seen;
+    run_phase($sformatf("throughput_pool%0d", pool_latency), 100000);
+    rate = real'(pieces_seen - p0) / real'(last_piece_cycle - first_piece + 1);
+    $display(
+        "rob: BF16 D=128 release throughput %.3f pieces a cycle with %0d-cycle pooling latency",
+        rate, pool_latency);
+    if (rate < 0.9) fail($sformatf("release throughput %.3f below 0.9", rate));
+  endtask
+
+  // Sequence
+  initial begin
+    string phases;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("phases=%s", phases)) phases = "all";
+    void'($urandom(seed));
+    for (int a = 0; a < NUM_ACC; a++) begin
+      acc_owner[a] = -1;
+      last_take[a][0] = -100;
+      last_take[a][1] = -100;
+    end
+    set_defaults();
+    $display("rob: %0d ports, %0d IDs a port, seed %0d, phases %s", P, IDS_PER_PORT, seed, phases);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    if ((phases == "all") || (phases == "mixed")) phase_mixed(300);
+    if (phases == "all") begin
+      phase_split();
+      phase_int8_d16();
+      phase_slverr_last();
+      phase_full();
+      phase_rate("rate_int8_d64", FMT_INT8, 64, 5, 60, 0.9);
+      phase_rate("rate_bf16_d128", FMT_BF16, 128, 3, 120, 0.9);
+      phase_rate("rate_fp32_d16", FMT_FP32, 16, 2, 60, 0.2);
+      phase_admission();
+      phase_starve(16);
+      phase_starve(256);
+      phase_far_ahead();
+    end
+    if (phases == "throughput") begin
+      int lat;
+      if (!$value$plusargs("pool_lat=%d", lat)) lat = 12;
+      phase_throughput(lat);
+    end
+    if (strays_sent != strays_seen)
+      fail($sformatf("%0d strays sent, %0d flagged", strays_sent, strays_seen));
+    $display("rob: %0d strays flagged, %0d control reads, %0d row and control addresses",
+             strays_seen, ctl_done, ar_count);
+    if (errors == 0) $display("PASS rob");
+    else $display("FAIL rob: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
