@@ -32,7 +32,6 @@ fsh_rob        fsh_issue      entry, line and ID frees        internal   no
 fsh_rob        fsh_deq        ``rob_deq_piece``               rel_t      common enable
 fsh_deq        fsh_pool       ``deq_pool_piece``              internal   common enable
 fsh_pool       fsh_rob, deq   ``pool_pipe_en``                level      -
-fsh_pool       fsh_rob        ``pool_rob_acc_free[4]``        pulses     -
 fsh_pool       fsh_spad       ``pool_spad_vec``               pvec_t     yes (held write)
 fsh_spad       fsh_rob        ``spad_rob_granted``            count      -
 fsh_spad       fsh_rob        ``spad_rob_written``            count      -
@@ -81,7 +80,8 @@ offset (1), index (2) and weight (3) streams. A requester issues a read only
 when it has space for all its beats, so control responses have no ready. The
 reorder buffer passes every R beat with ``ARID[6]`` set to ``rob_ctl_resp``,
 and each requester takes the beats with its own requester code. Beats of
-different tags can interleave.
+different tags can interleave. Several bursts with the same tag can be
+outstanding, and their beats return in issue order.
 
 Index fetch
 ===========
@@ -120,8 +120,11 @@ admitted only when all of the following hold.
   order (``serial``) and the sample owns a slot when its serial is below
   ``spad_rob_granted``.
 * Enough accumulators are free. A bag with rows needs C = ceil(D/64) of the
-  four 64-lane accumulators and keeps them until the pooling unit frees them.
-  Empty bags need none.
+  four 64-lane accumulators. An accumulator returns to the free count when
+  the bag's last piece into it has been released. The next bag's first piece
+  still keeps the spacing rule below, and the pooling unit captures every
+  finished chunk as it leaves the adder loop, so the old sum is never
+  overwritten before it is read. Empty bags need no accumulator.
 * No open bag uses the shared multiplier in the other way. A mean bag is not
   admitted while a weighted-sum bag holds accumulators, and the reverse.
 * If it is the last bag of its sample, every vector of all earlier samples has
@@ -156,7 +159,8 @@ the term ``w * v`` is formed before the adder. When the last row's piece of a
 chunk leaves the adder loop, the chunk is multiplied by ``r`` in mean mode,
 rounded to BF16 and written to the scratchpad as one ``pvec_t``. Every piece
 reaches the output stage at the same depth, and at most one chunk leaves per
-cycle. The accumulators of a bag are freed when its last chunk is written.
+cycle. A finished chunk is taken out of its accumulator as it leaves the
+adder loop, so the next bag can load the accumulator right behind it.
 
 Scratchpad
 ==========
