@@ -22,14 +22,25 @@ include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 # Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal
 KNOWN_FAIL := top top-directed rob_gather
 
+TEST_JOBS ?= 4
+
 test:
+	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/*.result
+	@echo "test: running $(words $(TESTS)) test groups, $(TEST_JOBS) at a time"
+	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  'if $(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1; \
+	   then echo pass > $(BUILD)/logs/{}.result; echo "test-{}: PASS"; \
+	   else echo fail > $(BUILD)/logs/{}.result; echo "test-{}: FAIL"; fi'
 	@failed=""; \
 	for t in $(TESTS); do \
-	  echo "=== test-$$t"; \
-	  if $(MAKE) --no-print-directory test-$$t; then :; \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
-	    echo "=== test-$$t failed (known issue, not counted)"; \
-	  else failed="$$failed $$t"; fi; \
+	  if [ "$$(cat $(BUILD)/logs/$$t.result 2>/dev/null)" != pass ]; then \
+	    if echo " $(KNOWN_FAIL) " | grep -q " $$t "; then \
+	      echo "test-$$t failed, a listed known issue, not counted"; \
+	    else \
+	      echo "=== test-$$t log tail"; tail -n 40 $(BUILD)/logs/$$t.log; \
+	      failed="$$failed $$t"; \
+	    fi; \
+	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "test: FAILED:$$failed"; exit 1; fi; \
 	echo "test: all test groups passed"
