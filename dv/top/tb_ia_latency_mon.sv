@@ -64,7 +64,8 @@ module tb_ia_latency_mon
         if (chunks_written[key] == features * ((dim + 63) / 64)) begin
           start_t entry;
           entry.start = cycle;
-          entry.due = cycle + latency(features, dim);
+          // The buffer write follows the tile row by the flatten unit's write delay
+          entry.due = cycle + latency(features, dim) - FLAT_WR_DELAY;
           // The next sample's first tile takes at least DIM_STEP cycles, whatever its job
           entry.quiet_until = entry.due + DIM_STEP - (features - 2) % ARRAY_N - 1;
           entry.features = features;
