@@ -47,6 +47,12 @@ module fsh_axi_wr_chk
     end
   end
 
+  // Tests that inject stray responses say so, and the checker then counts only responses
+  // with ID 0 and only while a write waits
+  bit allow_stray;
+
+  initial allow_stray = $test$plusargs("inject_stray");
+
   // Track burst lengths in AW order and W beats of the open burst
   int unsigned aw_lens[$];
   int unsigned w_lens[$];
@@ -102,7 +108,7 @@ module fsh_axi_wr_chk
         w_beat <= wlast ? 0 : w_beat + 1;
       end
 
-      if (bvalid && bready) next_waiting--;
+      if (bvalid && bready && !(allow_stray && (bid != '0 || next_waiting == 0))) next_waiting--;
       waiting <= next_waiting;
     end
   end
@@ -184,7 +190,7 @@ module fsh_axi_wr_chk
   else $error("fsh_axi_wr_chk: %0d writes waiting for B", waiting);
 
   a_b_expected :
-  assert property (bvalid |-> waiting != 0)
+  assert property (!allow_stray && bvalid |-> waiting != 0)
   else $error("fsh_axi_wr_chk: B response with no write waiting");
 
 endmodule

@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fsh_model as fm  # noqa: E402
 
 RESP_CODES = {"slverr": fm.RESP_SLVERR, "decerr": fm.RESP_DECERR}
+ERR_CODES = {name: code for code, name in fm.ERR_NAMES.items()}
 
 DEFAULT_TIMING = {
     "rd_latency": [4, 40],
@@ -22,6 +23,15 @@ DEFAULT_TIMING = {
     "w_stall": 10,
     "b_latency": [2, 20],
 }
+
+# Scenario checks the top-level testbench knows by name
+CHECKS = ("registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero", "proto_err",
+          "table_prefetch")
+MEASURES = ("gather", "overlap")
+
+
+class CaseError(Exception):
+    pass
 
 
 def parse_int(value):
@@ -91,6 +101,42 @@ class Layout:
         return addr
 
 
+def expand_jobs(specs):
+    """Copies of a job with "repeat", each with its own tag."""
+    out = []
+    for spec in specs:
+        count = parse_int(spec.get("repeat", 1))
+        for k in range(count):
+            job = {key: value for key, value in spec.items() if key != "repeat"}
+            if count > 1:
+                job["tag"] = parse_int(spec.get("tag", 0x1000 + len(out))) + k
+            out.append(job)
+    return out
+
+
+def expand_tables(specs):
+    """Features with "repeat" read the rows of their first table through bags of their own."""
+    out = []
+    for spec in specs:
+        count = parse_int(spec.get("repeat", 1))
+        first = {key: value for key, value in spec.items() if key != "repeat"}
+        out.append(first)
+        if count > 1 and "same_as" not in first:
+            share = {"same_as": len(out)}
+        else:
+            share = {"same_as": first["same_as"]} if "same_as" in first else {}
+        for _ in range(count - 1):
+            copy = {key: first[key] for key in ("format", "bag_len", "bag_lengths", "bags", "values") if key in first}
+            copy.update(share)
+            out.append(copy)
+    return out
+
+
+def beats_of(addr, size):
+    first = addr & ~(fm.BEAT_BYTES - 1)
+    return list(range(first, addr + max(size, 1), fm.BEAT_BYTES))
+
+
 class CaseBuilder:
     def __init__(self, case, build, seed):
         self.case = case
@@ -100,7 +146,10 @@ class CaseBuilder:
         self.mem = fm.Memory()
         self.layout = Layout(self.rng, parse_int(case.get("base", 0x3_4000_0000)) + int(self.rng.integers(0, 64)) * 64)
         self.jobs = []
+        self.desc_images = []
         self.pending_write_errors = []
+        self.rd_delay = {}
+        self.b_holds = []
 
     def put(self, addr, data):
         self.mem.map_region(addr, len(data), self.rng)
@@ -113,18 +162,31 @@ class CaseBuilder:
             data[low:high] = self.rng.integers(0, 256, high - low, dtype=np.uint8).tobytes()
         return bytes(data)
 
+    @property
+    def wraps(self):
+        return self.ring_size <= len(self.job_specs)
+
     def build_case(self):
-        jobs = self.case["jobs"]
-        ring_size = parse_int(self.case.get("ring_size", len(jobs) + 1))
-        if ring_size <= len(jobs):
-            raise ValueError("ring_size must exceed the number of jobs")
+        self.job_specs = [job for job in expand_jobs(self.case["jobs"])
+                          if self.build_name in job.get("builds", [self.build_name])]
+        if not self.job_specs:
+            raise CaseError(f"no job of the case runs on the {self.build_name} build")
+        ring_size = parse_int(self.case.get("ring_size", len(self.job_specs) + 1))
+        if ring_size < 2:
+            raise CaseError("ring_size must be at least 2")
         self.ring_base = self.layout.alloc(ring_size * fm.DESC_BYTES)
         self.ring_size = ring_size
         self.mem.map_region(self.ring_base, ring_size * fm.DESC_BYTES, self.rng)
-        for k, job in enumerate(jobs):
+        for k, job in enumerate(self.job_specs):
             self.jobs.append(self.build_job(k, job))
-        for k, job in enumerate(jobs):
+        for k, job in enumerate(self.job_specs):
             self.inject_errors(self.jobs[k], job.get("errors", []))
+            self.add_delays(self.jobs[k], job.get("delays", []))
+            hold = job.get("b_hold")
+            if hold is not None:
+                if k + 1 >= len(self.job_specs):
+                    raise CaseError("b_hold needs a job after the held one")
+                self.b_holds.append((k, k + 1, parse_int(hold["cycles"])))
 
     def build_job(self, number, spec):
         rng = self.rng
@@ -139,7 +201,7 @@ class CaseBuilder:
         flags |= fm.FLAG_OUT_BF16 if spec.get("out_bf16", False) else 0
         flags |= fm.FLAG_DENSE_FIRST if spec.get("dense_first", False) else 0
         flags |= fm.FLAG_DENSE_BF16 if spec.get("dense_bf16", False) else 0
-        info = {"number": number, "width": width, "tables": []}
+        info = {"number": number, "width": width, "tables": [], "batch": batch}
 
         # Dense matrix
         dense_size = 2 if flags & fm.FLAG_DENSE_BF16 else 4
@@ -156,7 +218,7 @@ class CaseBuilder:
 
         # Tables with their lists
         entries = []
-        for t, tspec in enumerate(spec["tables"]):
+        for t, tspec in enumerate(expand_tables(spec["tables"])):
             entries.append(self.build_table(tspec, info, batch, dim, mode, width, kind))
 
         table_addr = self.layout.alloc(len(entries) * fm.TABLE_ENTRY_BYTES)
@@ -175,8 +237,10 @@ class CaseBuilder:
                              flags=flags, dim=dim, dense_addr=dense_addr, out_addr=out_addr, table_addr=table_addr)
         for name, value in spec.get("desc", {}).items():
             setattr(desc, name, parse_int(value))
-        desc_addr = self.ring_base + number * fm.DESC_BYTES
-        self.mem.write(desc_addr, self.fill_reserved(fm.pack_descriptor(desc), fm.DESC_RESERVED))
+        desc_addr = self.ring_base + (number % self.ring_size) * fm.DESC_BYTES
+        image = self.fill_reserved(fm.pack_descriptor(desc), fm.DESC_RESERVED)
+        self.mem.write(desc_addr, image)
+        self.desc_images.append(image)
         info["desc_addr"] = desc_addr
         return info
 
@@ -196,10 +260,14 @@ class CaseBuilder:
         tinfo["base"] = base
         tinfo["rows"] = rows
         tinfo["pitch"] = fm.row_pitch(fmt, dim)
+        tinfo["size"] = fm.row_bytes(fmt, dim)
 
-        # Bags as index lists
+        # Bags as index lists, or raw lists that need not form bags
+        raw_lists = "indices" in tspec and "offsets" in tspec
         if "bags" in tspec:
             bags = [[parse_int(i) for i in bag] for bag in tspec["bags"]]
+        elif raw_lists:
+            bags = [[] for _ in range(batch)]
         else:
             if "bag_lengths" in tspec:
                 lengths = [parse_int(n) for n in tspec["bag_lengths"]]
@@ -208,7 +276,7 @@ class CaseBuilder:
                 lengths = [int(rng.integers(low, high + 1)) for _ in range(batch)]
             bags = [list(rng.integers(0, max(rows, 1), n)) for n in lengths]
         if len(bags) != batch:
-            raise ValueError("a table needs one bag per sample")
+            raise CaseError("a table needs one bag per sample")
         indices = [i for bag in bags for i in bag]
         if "indices" in tspec:
             indices = [parse_int(i) for i in tspec["indices"]]
@@ -217,6 +285,8 @@ class CaseBuilder:
             offsets.append(offsets[-1] + len(bag))
         if "offsets" in tspec:
             offsets = [parse_int(o) for o in tspec["offsets"]]
+        tinfo["indices"] = [int(i) for i in indices]
+        tinfo["offsets"] = offsets
 
         # Lists in memory
         mask = (1 << (8 * width)) - 1
@@ -246,33 +316,77 @@ class CaseBuilder:
             setattr(entry, "fmt" if name == "format" else name, parse_int(value))
         return entry
 
+    def bag_indices(self, table, sample):
+        low, high = table["offsets"][sample], table["offsets"][sample + 1]
+        if not 0 <= low <= high <= len(table["indices"]):
+            raise CaseError(f"sample {sample} has no well-formed bag to pick a row from")
+        return table["indices"][low:high]
+
+    def row_of(self, table, item):
+        """Row index named directly or by its sample and bag position."""
+        if "row" in item:
+            return parse_int(item["row"])
+        bag = self.bag_indices(table, parse_int(item["sample"]))
+        pos = item.get("pos", 0)
+        if pos == "last":
+            pos = len(bag) - 1
+        if not 0 <= parse_int(pos) < len(bag):
+            raise CaseError(f"bag position {pos} outside a bag of {len(bag)} rows")
+        return bag[parse_int(pos)]
+
+    def target_beats(self, info, item):
+        """Beat addresses an error or a delay applies to."""
+        kind = item["kind"]
+        beat = item.get("beat")
+        table = info["tables"][parse_int(item["table"]) - 1] if "table" in item else None
+        if kind == "desc":
+            if self.wraps:
+                raise CaseError("a descriptor slot is reused when the ring wraps")
+            return [info["desc_addr"]]
+        if kind == "table_array":
+            return beats_of(info["table_addr"] + (parse_int(item["table"]) - 1) * fm.TABLE_ENTRY_BYTES, 1)
+        if kind == "offset":
+            return beats_of(table["offset_addr"] + parse_int(item["entry"]) * info["width"], 1)
+        if kind == "index":
+            return beats_of(table["index_addr"] + parse_int(item["pos"]) * info["width"], 1)
+        if kind == "weight":
+            return beats_of(table["weight_addr"] + parse_int(item["pos"]) * 4, 1)
+        if kind == "row":
+            start = table["base"] + self.row_of(table, item) * table["pitch"]
+            if beat is not None:
+                return [(start & ~(fm.BEAT_BYTES - 1)) + parse_int(beat) * fm.BEAT_BYTES]
+            return beats_of(start, table["size"])
+        if kind == "bag":
+            out = []
+            for index in self.bag_indices(table, parse_int(item["sample"])):
+                out += beats_of(table["base"] + index * table["pitch"], table["size"])
+            return out
+        if kind == "dense":
+            start = info["dense_addr"] + parse_int(item["sample"]) * info["dim"] * info["dense_size"]
+            if beat is not None:
+                return beats_of(start + parse_int(beat) * fm.BEAT_BYTES, 1)
+            return beats_of(start, info["dim"] * info["dense_size"])
+        raise CaseError(f"unknown target kind {kind}")
+
     def inject_errors(self, info, errors):
         for err in errors:
-            kind = err["kind"]
             resp = RESP_CODES[err.get("resp", "slverr").lower()]
-            beat = parse_int(err.get("beat", 0))
-            table = info["tables"][parse_int(err["table"]) - 1] if "table" in err else None
-            if kind == "desc":
-                addr = info["desc_addr"]
-            elif kind == "table_array":
-                addr = info["table_addr"] + (parse_int(err["table"]) - 1) * fm.TABLE_ENTRY_BYTES
-            elif kind == "offset":
-                addr = table["offset_addr"] + parse_int(err["entry"]) * info["width"]
-            elif kind == "index":
-                addr = table["index_addr"] + parse_int(err["pos"]) * info["width"]
-            elif kind == "weight":
-                addr = table["weight_addr"] + parse_int(err["pos"]) * 4
-            elif kind == "row":
-                addr = table["base"] + parse_int(err["row"]) * table["pitch"] + beat * fm.BEAT_BYTES
-            elif kind == "dense":
-                addr = info["dense_addr"] + parse_int(err["sample"]) * info["dim"] * info["dense_size"]
-                addr += beat * fm.BEAT_BYTES
-            elif kind == "write":
-                self.pending_write_errors.append((info, parse_int(err["sample"]), beat, resp))
+            if err["kind"] == "write":
+                self.pending_write_errors.append((info, parse_int(err["sample"]), parse_int(err.get("beat", 0)), resp))
                 continue
-            else:
-                raise ValueError(f"unknown error kind {kind}")
-            self.mem.rd_err[addr & ~(fm.BEAT_BYTES - 1)] = resp
+            # A read error names one beat, the first of its target unless a beat is given
+            addr = self.target_beats(info, err)[0]
+            self.mem.rd_err[addr] = resp
+
+    def add_delays(self, info, delays):
+        for item in delays:
+            cycles = parse_int(item["cycles"])
+            for addr in self.target_beats(info, item):
+                self.rd_delay[addr] = max(cycles, self.rd_delay.get(addr, 0))
+
+    def row_spans(self, info):
+        spans = {(t["base"], t["base"] + t["rows"] * t["pitch"]) for t in info["tables"]}
+        return sorted(spans)
 
 
 # Random cases
@@ -350,6 +464,63 @@ def random_case(seed, build, jobs, budget):
     return case
 
 
+# Case intent
+
+def check_expectations(builder, results):
+    """Compare the model's completions with what each directed job was written to provoke."""
+    misses = []
+    for k, (spec, result) in enumerate(zip(builder.job_specs, results)):
+        want = spec.get("expect")
+        if want is None:
+            continue
+        got = result.completion
+        if "code" in want:
+            code = want["code"]
+            code = 0 if code in (0, "none") else ERR_CODES[code]
+            if got.code != code:
+                misses.append(f"job {k}: first error code {got.code}, expected {code}")
+        if "errors" in want:
+            bits = sum(1 << (ERR_CODES[name] - 1) for name in want["errors"])
+            if got.errors != bits:
+                misses.append(f"job {k}: error bits 0x{got.errors:02x}, expected 0x{bits:02x}")
+        for name, value in (("sample", got.sample_min), ("feature", got.feature), ("poisoned", got.poisoned),
+                            ("tag", got.tag)):
+            if name in want and value != parse_int(want[name]):
+                misses.append(f"job {k}: {name} {value}, expected {parse_int(want[name])}")
+        if "rejected" in want and bool(result.rejected) != bool(want["rejected"]):
+            misses.append(f"job {k}: rejected {bool(result.rejected)}, expected {bool(want['rejected'])}")
+    if misses:
+        raise CaseError("the model does not give what the case was written for: " + "; ".join(misses))
+
+
+def measure_line(builder, results, measure):
+    kind = measure["kind"]
+    if kind == "gather":
+        return f"measure gather {float(measure.get('target', 0.9))} 0.0\n"
+
+    # Overlap: steady-state cycles per sample against the larger of the gather and tile times
+    result = results[0]
+    desc = result.desc
+    build = builder.build
+    beats = 0
+    for sample in range(desc.batch):
+        size = desc.dim * (2 if desc.dense_bf16 else 4)
+        beats += len(beats_of(desc.dense_addr + sample * size, size))
+        for t, table in enumerate(result.tables):
+            pitch = fm.row_pitch(table.fmt, desc.dim)
+            size = fm.row_bytes(table.fmt, desc.dim)
+            for index in result.bags[sample][t + 1].indices:
+                beats += len(beats_of(table.base + index * pitch, size))
+    gather = beats / desc.batch / build.num_rd_ports
+    blocks = -(-desc.features // build.array_n)
+    tiles = blocks * (blocks + 1) // 2 - (1 if desc.features % build.array_n == 1 else 0)
+    overhead = parse_int(measure.get("overhead", 0))
+    bound = max(gather, tiles * desc.dim + overhead)
+    print(f"gen: overlap bound {bound:.0f} cycles per sample: gather {gather:.0f}, {tiles} tiles x D {desc.dim} "
+          f"+ overhead {overhead}")
+    return f"measure overlap {bound:.1f} {float(measure.get('tolerance', 1.05))}\n"
+
+
 # Output files
 
 def beat_hex(data):
@@ -359,17 +530,24 @@ def beat_hex(data):
 def write_outputs(out_dir, builder, results, timing, doorbells):
     build = builder.build
     mem = builder.mem
+    case = builder.case
     os.makedirs(out_dir, exist_ok=True)
 
     with open(os.path.join(out_dir, "mem.hex"), "w") as f:
         for addr in sorted(mem.beats):
             f.write(f"{addr:012x} {beat_hex(mem.beats[addr])}\n")
+    with open(os.path.join(out_dir, "desc.hex"), "w") as f:
+        for info, image in zip(builder.jobs, builder.desc_images):
+            f.write(f"{info['desc_addr']:012x} {beat_hex(image)}\n")
     with open(os.path.join(out_dir, "rd_err.txt"), "w") as f:
         for addr in sorted(mem.rd_err):
             f.write(f"{addr:012x} {mem.rd_err[addr]}\n")
     with open(os.path.join(out_dir, "wr_err.txt"), "w") as f:
         for addr in sorted(mem.wr_err):
             f.write(f"{addr:012x} {mem.wr_err[addr]}\n")
+    with open(os.path.join(out_dir, "rd_delay.txt"), "w") as f:
+        for addr in sorted(builder.rd_delay):
+            f.write(f"{addr:012x} {builder.rd_delay[addr]}\n")
 
     expected = []
     for result in results:
@@ -400,7 +578,34 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
             elems = fm.output_elements(desc.features, desc.dim, desc.dense_first)
             f.write(f"job {k} {result.desc_addr:012x} {desc.out_addr:012x} {result.out_pitch} {desc.batch} "
                     f"{esize} {elems} {desc.features} {desc.dim} {int(desc.dense_first)}\n")
+
+        # Directed-case knobs
+        if "table_prefetch" in case.get("checks", []):
+            for k, info in enumerate(builder.jobs):
+                f.write(f"tarray {k} {info['table_addr']:012x}\n")
+                for low, high in builder.row_spans(info):
+                    f.write(f"rows {k} {low:012x} {high:012x}\n")
+        for job, after, cycles in builder.b_holds:
+            f.write(f"b_hold {job} {after} {cycles}\n")
+        for name in case.get("checks", []):
+            if name not in CHECKS:
+                raise CaseError(f"unknown check {name}")
+            f.write(f"check {name}\n")
+        if "reset" in case:
+            reset = case["reset"]
+            f.write(f"reset {parse_int(reset.get('rd_outstanding', 1))} {parse_int(reset.get('wr_outstanding', 0))}\n")
+        if "stray" in case:
+            stray = case["stray"]
+            f.write(f"stray {parse_int(stray.get('r', 0))} {parse_int(stray.get('b', 0))}\n")
+        if "measure" in case:
+            if case["measure"]["kind"] not in MEASURES:
+                raise CaseError(f"unknown measurement {case['measure']['kind']}")
+            f.write(measure_line(builder, results, case["measure"]))
         f.write("end\n")
+
+    # Plusargs for checkers bound inside the engine, which cannot read the case
+    with open(os.path.join(out_dir, "plusargs.txt"), "w") as f:
+        f.write("+inject_stray\n" if "stray" in case or "proto_err" in case.get("checks", []) else "\n")
 
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
         for k, result in enumerate(results):
@@ -412,12 +617,22 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
                     f"poisoned {c.poisoned}\n")
 
 
-def run_case(case, build, seed):
+def run_case(case, build, seed, build_name="default"):
     """Lay out a case in memory and run the model over its ring."""
     builder = CaseBuilder(case, build, seed)
+    builder.build_name = build_name
     builder.build_case()
     engine = fm.Engine(builder.mem, build)
-    results = engine.run_ring(builder.ring_base, builder.ring_size, len(case["jobs"]))
+
+    def run_all():
+        # Software writes each descriptor into its slot just before ringing for it
+        results = []
+        for info, image in zip(builder.jobs, builder.desc_images):
+            builder.mem.write(info["desc_addr"], image)
+            results.append(engine.run_job(info["desc_addr"]))
+        return results
+
+    results = run_all()
 
     # Write errors need the output layout, so they go in after a first pass
     if builder.pending_write_errors:
@@ -425,19 +640,29 @@ def run_case(case, build, seed):
             result = results[info["number"]]
             addr = result.desc.out_addr + sample * result.out_pitch + beat * fm.BEAT_BYTES
             builder.mem.wr_err[addr] = resp
-        results = engine.run_ring(builder.ring_base, builder.ring_size, len(case["jobs"]))
+        results = run_all()
     return builder, results
 
 
-def generate(case, build, seed, out_dir):
-    builder, results = run_case(case, build, seed)
+def doorbell_counts(case, seed, jobs):
+    """Cumulative job counts at which the testbench rings the doorbell."""
+    if case.get("doorbells"):
+        return [parse_int(d) for d in case["doorbells"]]
+    if jobs > 1:
+        rng = np.random.default_rng(seed + 7)
+        cut = sorted({int(x) for x in rng.integers(1, jobs, int(rng.integers(0, 3)))})
+        return cut + [jobs]
+    return [jobs]
+
+
+def generate(case, build, seed, out_dir, build_name="default"):
+    builder, results = run_case(case, build, seed, build_name)
+    check_expectations(builder, results)
     timing = dict(DEFAULT_TIMING)
     timing.update(case.get("timing", {}))
-    doorbells = [parse_int(d) for d in case.get("doorbells", [len(case["jobs"])])]
-    if not case.get("doorbells") and len(case["jobs"]) > 1:
-        rng = np.random.default_rng(seed + 7)
-        cut = sorted({int(x) for x in rng.integers(1, len(case["jobs"]), int(rng.integers(0, 3)))})
-        doorbells = cut + [len(case["jobs"])]
+    doorbells = doorbell_counts(case, seed, len(results))
+    if doorbells != sorted(doorbells) or doorbells[-1] != len(results):
+        raise CaseError("doorbells must be rising job counts ending at the number of jobs")
     write_outputs(out_dir, builder, results, timing, doorbells)
     return builder, results
 
@@ -469,6 +694,10 @@ def main():
         with open(args.case) as f:
             case = json.load(f)
         seed = args.seed if args.seed is not None else parse_int(case.get("seed", 1))
+        builds = case.get("builds", sorted(fm.BUILDS))
+        if args.build not in builds:
+            print(f"gen: FAIL {args.case} is written for the {', '.join(builds)} build, not {args.build}")
+            sys.exit(1)
     elif args.random is not None:
         seed = args.random
         case = random_case(seed, build, args.jobs, args.budget_beats)
@@ -479,11 +708,16 @@ def main():
     with open(os.path.join(args.out, "case.json"), "w") as f:
         json.dump(case, f, indent=1)
     print(f"gen: {case.get('description', args.case)}, build {build}")
-    builder, results = generate(case, build, seed, args.out)
+    try:
+        builder, results = generate(case, build, seed, args.out, args.build)
+    except CaseError as err:
+        print(f"gen: FAIL {err}")
+        sys.exit(1)
     beats = sum(len(r.output_beats()) for r in results)
     rows = sum(len(bag.indices) for r in results for sample in r.bags for bag in sample[1:])
     print(f"gen: {len(results)} jobs, {rows} rows gathered, {len(builder.mem.beats)} memory beats, "
-          f"{beats} output beats, {len(builder.mem.rd_err)} read errors, {len(builder.mem.wr_err)} write errors")
+          f"{beats} output beats, {len(builder.mem.rd_err)} read errors, {len(builder.mem.wr_err)} write errors, "
+          f"{len(builder.rd_delay)} delayed beats")
 
 
 if __name__ == "__main__":

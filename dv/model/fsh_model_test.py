@@ -2,6 +2,7 @@
 # Reference model self-checks
 
 import argparse
+import json
 import os
 import sys
 from fractions import Fraction
@@ -372,6 +373,25 @@ def check_generator(out_dir):
         check([r.completion.line() for r in results] == f.read().splitlines(), "reloaded image gives other completions")
 
 
+def check_directed_cases(out_dir):
+    section("directed top-level cases against what each was written for")
+    cases_dir = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    names = sorted(n[:-5] for n in os.listdir(cases_dir) if n.endswith(".json"))
+    check(names, "no directed case found")
+    generated = 0
+    for name in names:
+        with open(os.path.join(cases_dir, name + ".json")) as f:
+            case = json.load(f)
+        for build_name in case.get("builds", sorted(fm.BUILDS)):
+            try:
+                gen.generate(case, fm.BUILDS[build_name], gen.parse_int(case.get("seed", 1)),
+                             os.path.join(out_dir, "cases", build_name, name), build_name)
+                generated += 1
+            except gen.CaseError as err:
+                check(False, f"case {name} on the {build_name} build: {err}")
+    print(f"model: {generated} directed cases generated from {len(names)} files")
+
+
 def check_onnx():
     section("onnxruntime cross-check")
     jobs = [
@@ -410,6 +430,7 @@ def main():
         check_bag_rules()
         check_layout_and_modes()
         check_generator(args.out)
+        check_directed_cases(args.out)
         check_onnx()
     if failures:
         print(f"FAIL model: {len(failures)} checks missed")

@@ -4,7 +4,8 @@ module tb_axi_rd_mem
   import fsh_pkg::*;
   import tb_top_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter int IDS_PER_PORT = DEFAULT_IDS_PER_PORT
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -21,6 +22,9 @@ module tb_axi_rd_mem
     output logic                  rlast
 );
 
+  // Chance per cycle of a stray beat while some are still to be injected
+  localparam int STRAY_PERMILLE = 5;
+
   typedef struct {
     int unsigned serial;
     addr_t       addr;
@@ -34,13 +38,24 @@ module tb_axi_rd_mem
   int unsigned next_serial;
   int unsigned current_serial;
   bit current_valid;
+  bit current_stray;
   longint cycle;
   longint beats_returned;
   int unsigned outstanding;
+  int unsigned strays_sent;
+
+  // Control reads wait for their requester from the first cycle of ARVALID
+  bit ar_waiting;
+  longint ar_wait_start;
 
   function automatic int find_burst(int unsigned serial);
     foreach (bursts[k]) if (bursts[k].serial == serial) return k;
     return -1;
+  endfunction
+
+  function automatic bit id_open(bit [6:0] id);
+    foreach (bursts[k]) if (bursts[k].id == id) return 1'b1;
+    return 1'b0;
   endfunction
 
   // A burst may return once due and when no older burst of its ID is open
@@ -62,11 +77,54 @@ module tb_axi_rd_mem
     return choices[$urandom_range(choices.size()-1)];
   endfunction
 
+  // An ID with no burst open, row IDs and control IDs in turn on port 0
+  function automatic bit [6:0] stray_id();
+    bit [6:0] id;
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      if (PORT == 0 && strays_sent % 2 == 1) id = {1'b1, 6'($urandom)};
+      else id = {1'b0, 6'($urandom_range(IDS_PER_PORT - 1))};
+      if (!id_open(id)) return id;
+    end
+    return 7'h7f;
+  endfunction
+
+  // Record the request cycle of control reads and the issue cycle of row bursts
+  task automatic record_address();
+    if (arvalid && !ar_waiting) begin
+      ar_waiting = 1'b1;
+      ar_wait_start = tb_cycle;
+    end
+    if (arvalid && arready) begin
+      addr_t addr;
+      addr = addr_t'(araddr);
+      if (arid[6]) begin
+        for (int k = 0; k <= int'(arlen); k++) begin
+          addr_t beat;
+          beat = addr + addr_t'(k) * BEAT_BYTES;
+          ctl_request_cycles[beat].push_back(ar_wait_start);
+          if (beat >= ring_base && beat < ring_base + addr_t'(ring_size) * BEAT_BYTES)
+            desc_fetches++;
+        end
+      end else begin
+        int job;
+        job = row_job_of(addr);
+        if (job >= 0) begin
+          if (!job_first_row_cycle.exists(job)) job_first_row_cycle[job] = tb_cycle;
+          job_last_row_cycle[job] = tb_cycle;
+        end
+      end
+      ar_waiting = 1'b0;
+    end
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bursts.delete();
-      outstanding   = 0;
+      outstanding = 0;
+      rd_outstanding[PORT] = 0;
       current_valid = 1'b0;
+      current_stray = 1'b0;
+      ar_waiting = 1'b0;
       arready <= 1'b0;
       rvalid  <= 1'b0;
       rlast   <= 1'b0;
@@ -74,21 +132,28 @@ module tb_axi_rd_mem
       rresp   <= '0;
       rdata   <= '0;
     end else begin
+      bit stray_now;
       cycle++;
 
       // Retire the beat taken this edge
       if (rvalid && rready) begin
-        int index;
-        index = find_burst(current_serial);
-        beats_returned++;
-        bursts[index].beat++;
-        if (bursts[index].beat > bursts[index].len) begin
-          bursts.delete(index);
-          current_valid = 1'b0;
+        if (current_stray) begin
+          current_stray = 1'b0;
+          if (PORT == 0) stray_r_now = 1'b0;
+        end else begin
+          int index;
+          index = find_burst(current_serial);
+          beats_returned++;
+          bursts[index].beat++;
+          if (bursts[index].beat > bursts[index].len) begin
+            bursts.delete(index);
+            current_valid = 1'b0;
+          end
         end
       end
 
-      // Accept an address
+      // Accept an address, late when a beat of it is delayed
+      record_address();
       if (arvalid && arready) begin
         burst_t burst;
         burst.serial = next_serial++;
@@ -97,13 +162,35 @@ module tb_axi_rd_mem
         burst.len = arlen;
         burst.beat = 0;
         burst.due = cycle + longint'($urandom_range(rd_lat_max, rd_lat_min));
+        for (int k = 0; k <= int'(arlen); k++) begin
+          addr_t beat;
+          beat = burst.addr + addr_t'(k) * BEAT_BYTES;
+          if (rd_delay.exists(beat) && cycle + longint'(rd_delay[beat]) > burst.due)
+            burst.due = cycle + longint'(rd_delay[beat]);
+        end
         bursts.push_back(burst);
       end
       outstanding = bursts.size();
-      arready <= $urandom_range(99) >= rd_ar_stall;
+      rd_outstanding[PORT] = outstanding;
+
+      // A stray beat goes out with ARREADY low, so no burst of its ID can open at the same edge.
+      // In traffic it waits for a burst to be open on the port
+      stray_now = !(rvalid && !rready) && ((PORT == 0 && stray_r_now) ||
+          (stray_enable && stray_r_done < stray_r_wanted && bursts.size() != 0 &&
+           $urandom_range(999) < STRAY_PERMILLE));
+      arready <= !stray_now && $urandom_range(99) >= rd_ar_stall;
 
       // Offer the next beat unless one is still waiting
-      if (!(rvalid && !rready)) begin
+      if (stray_now) begin
+        current_stray = 1'b1;
+        strays_sent++;
+        if (!(PORT == 0 && stray_r_now)) stray_r_done++;
+        rvalid <= 1'b1;
+        rid    <= stray_id();
+        rdata  <= {16{$urandom}};
+        rresp  <= 2'b00;
+        rlast  <= 1'b1;
+      end else if (!(rvalid && !rready)) begin
         int index;
         index = ($urandom_range(99) < rd_r_gap) ? -1 : pick_burst();
         if (index < 0) begin

@@ -35,11 +35,15 @@ module tb_axi_wr_mem
   } w_t;
 
   typedef struct {
-    addr_t    addr;
-    bit [6:0] id;
-    bit [1:0] resp;
-    longint   due;
+    addr_t       addr;
+    int unsigned beats;
+    bit [6:0]    id;
+    bit [1:0]    resp;
+    longint      due;
   } b_t;
+
+  // Chance per cycle of a stray response while some are still to be injected
+  localparam int STRAY_PERMILLE = 5;
 
   aw_t addresses[$];
   w_t beats[$];
@@ -48,6 +52,22 @@ module tb_axi_wr_mem
   longint last_due;
   int unsigned outstanding;
   longint bursts_written;
+  bit b_stray;
+
+  // Responses of a held job wait until the testbench releases them
+  function automatic bit held(b_t b);
+    return b_hold_active && job_of(b.addr) == b_hold_job;
+  endfunction
+
+  // Space the waiting responses apart, so a response taken for the wrong burst moves the end
+  // stamp of its job by more than the stamp slack
+  function automatic void space_responses(int unsigned gap);
+    foreach (responses[k]) begin
+      if (responses[k].due < cycle + longint'(gap) * (k + 1))
+        responses[k].due = cycle + longint'(gap) * (k + 1);
+      if (responses[k].due > last_due) last_due = responses[k].due;
+    end
+  endfunction
 
   // Count the W beats of the oldest burst, up to its WLAST
   function automatic int burst_beats_ready();
@@ -65,9 +85,10 @@ module tb_axi_wr_mem
     if (count != int'(aw.len) + 1)
       report_error($sformatf(
                    "write burst at 0x%012h has %0d beats, AWLEN %0d", aw.addr, count, aw.len));
-    b.addr = aw.addr;
-    b.id   = aw.id;
-    b.resp = 2'b00;
+    b.addr  = aw.addr;
+    b.beats = count;
+    b.id    = aw.id;
+    b.resp  = 2'b00;
     for (int k = 0; k < count; k++) begin
       w_t w;
       addr_t addr;
@@ -78,6 +99,7 @@ module tb_axi_wr_mem
       for (int i = 0; i < BEAT_BYTES; i++) if (w.strb[i]) merged[8*i+:8] = w.data[8*i+:8];
       written_image[addr] = merged;
       written_count[addr] = written_count.exists(addr) ? written_count[addr] + 1 : 1;
+      written_cycle[addr] = tb_cycle;
       if (wr_resp.exists(addr) && b.resp == 2'b00) b.resp = wr_resp[addr];
     end
     b.due = cycle + longint'($urandom_range(wr_b_max, wr_b_min));
@@ -93,23 +115,34 @@ module tb_axi_wr_mem
       beats.delete();
       responses.delete();
       outstanding = 0;
+      wr_outstanding = 0;
       last_due = 0;
+      b_stray = 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
       bid     <= '0;
       bresp   <= '0;
     end else begin
+      bit stray_now;
+      bit stray_idle;
+      bit offer;
       cycle++;
 
       // Response taken this edge
-      if (bvalid && bready) begin
+      if (bvalid && bready && b_stray) begin
+        b_stray = 1'b0;
+        stray_b_now = 1'b0;
+      end else if (bvalid && bready) begin
         b_t b;
         int job;
         b = responses.pop_front();
         outstanding--;
         job = job_of(b.addr);
-        if (job >= 0) job_last_b_cycle[job] = tb_cycle;
+        if (job >= 0) begin
+          job_last_b_cycle[job] = tb_cycle;
+          job_b_beats[job] = job_b_beats.exists(job) ? job_b_beats[job] + b.beats : b.beats;
+        end
       end
 
       // Address and data
@@ -129,13 +162,28 @@ module tb_axi_wr_mem
         beats.push_back(w);
       end
       while (addresses.size() != 0 && burst_beats_ready() != 0) complete_burst();
+      wr_outstanding = outstanding;
 
-      awready <= $urandom_range(99) >= wr_aw_stall;
+      // A stray response takes a cycle with no response offered. In traffic it waits for a write to
+      // be open and carries a nonzero ID. With no write open it carries ID 0 and goes out with
+      // AWREADY low, so no write can open at the same edge
+      stray_idle = stray_b_now && outstanding == 0 && addresses.size() == 0;
+      offer = responses.size() != 0 && responses[0].due <= cycle && !held(responses[0]);
+      stray_now = !(bvalid && !bready) && !offer && (stray_idle ||
+          (stray_enable && stray_b_done < stray_b_wanted && outstanding != 0 &&
+           $urandom_range(999) < STRAY_PERMILLE));
+      awready <= !stray_now && $urandom_range(99) >= wr_aw_stall;
       wready  <= $urandom_range(99) >= wr_w_stall;
 
       // Offer the oldest due response
-      if (!(bvalid && !bready)) begin
-        if (responses.size() != 0 && responses[0].due <= cycle) begin
+      if (stray_now) begin
+        b_stray = 1'b1;
+        if (!stray_idle) stray_b_done++;
+        bvalid <= 1'b1;
+        bid    <= stray_idle ? 7'd0 : 7'($urandom_range(127, 1));
+        bresp  <= 2'b00;
+      end else if (!(bvalid && !bready)) begin
+        if (offer) begin
           bvalid <= 1'b1;
           bid    <= responses[0].id;
           bresp  <= responses[0].resp;

@@ -32,22 +32,33 @@ module tb_top
   localparam bit [11:0] REG_CQ_END_LO = 12'h05C;
   localparam bit [11:0] REG_CQ_END_HI = 12'h060;
   localparam bit [11:0] REG_CQ_POP = 12'h064;
+  localparam bit [11:0] REG_ECC_INJECT = 12'h070;
+  localparam bit [11:0] REG_ECC_CORRECTED = 12'h074;
+  localparam bit [11:0] REG_ECC_UNCORRECTED = 12'h078;
+  localparam bit [11:0] REG_CYCLE_LO = 12'h080;
+  localparam bit [11:0] REG_CYCLE_HI = 12'h084;
 
   localparam bit [31:0] ID_VALUE = 32'h4653_4801;
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
+  localparam bit [31:0] CTRL_STOP = 32'h2;
   localparam bit [31:0] CTRL_IRQ_EN = 32'h4;
   localparam bit [31:0] STATUS_IDLE = 32'h1;
 
   // Stamps against the observed bus events
   localparam longint STAMP_SLACK = 2;
   localparam longint START_LEAD_MAX = 32;
+  localparam int B_RELEASE_GAP = 8;
 
   localparam real CLOCK_PERIOD = 2.5;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  // Assert the reset with an edge before the first clock edge, so every flop with an
+  // asynchronous reset leaves its random initial state at once
+  initial #(CLOCK_PERIOD * 0.2) rst_n = 1'b0;
 
   // Engine ports
   logic                                     irq;
@@ -163,7 +174,8 @@ module tb_top
   // Read memories, one per port
   for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_rd_mem
     tb_axi_rd_mem #(
-        .PORT(p)
+        .PORT        (p),
+        .IDS_PER_PORT(IDS_PER_PORT)
     ) u_rd_mem (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -217,6 +229,34 @@ module tb_top
   );
 `endif
 
+  // Gather and overlap measurements
+  logic perf_piece_valid;
+  fmt_e perf_piece_fmt;
+  logic perf_piece_empty;
+
+`ifdef FSH_PERF_NETS
+  assign perf_piece_valid = u_dut.rob_deq_valid && u_dut.pool_pipe_en;
+  assign perf_piece_fmt   = u_dut.rob_deq_piece.fmt;
+  assign perf_piece_empty = u_dut.rob_deq_piece.empty;
+`else
+  assign perf_piece_valid = 1'b0;
+  assign perf_piece_fmt   = FMT_FP32;
+  assign perf_piece_empty = 1'b1;
+`endif
+
+  tb_perf_mon #(
+      .NUM_RD_PORTS(NUM_RD_PORTS)
+  ) u_perf_mon (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .piece_valid(perf_piece_valid),
+      .piece_fmt  (perf_piece_fmt),
+      .piece_empty(perf_piece_empty),
+      .rvalid     (m_axi_rd_rvalid),
+      .rready     (m_axi_rd_rready),
+      .rid        (m_axi_rd_rid)
+  );
+
   // Cycle count from the release of the synchronized reset
   logic sync_q1;
   logic sync_q2;
@@ -234,17 +274,6 @@ module tb_top
   always @(posedge clk) begin
     if (sync_q2) tb_cycle <= tb_cycle + 1;
     else tb_cycle <= 0;
-  end
-
-  // Descriptor read requests, for the start stamps
-  always @(posedge clk) begin
-    if (rst_n && m_axi_rd_arvalid[0] && m_axi_rd_arid[0][6]) begin
-      for (int k = 0; k <= int'(m_axi_rd_arlen[0]); k++) begin
-        addr_t addr;
-        addr = addr_t'(m_axi_rd_araddr[0]) + addr_t'(k) * BEAT_BYTES;
-        if (!desc_request_cycle.exists(addr)) desc_request_cycle[addr] = tb_cycle;
-      end
-    end
   end
 
   // Progress is engine traffic on a memory port, register polling does not count
@@ -266,6 +295,10 @@ module tb_top
   bit abort_run;
   bit irq_mode;
   int collected;
+  int submitted;
+  int attempt;
+  int resets_in_traffic;
+  bit reset_window;
 
   // Finish with one verdict line
   task automatic finish_test();
@@ -285,8 +318,9 @@ module tb_top
   bit dump_now;
 
   task automatic dump_state();
-    $display("top: state at cycle %0d: %0d of %0d completions collected, irq %0d", tb_cycle,
-             collected, num_jobs, irq);
+    $display(
+        "top: state at cycle %0d: %0d of %0d completions collected, %0d jobs submitted, irq %0d",
+        tb_cycle, collected, num_jobs, submitted, irq);
     $display("top: write port: %0d bursts waiting for B, %0d bursts written", u_wr_mem.outstanding,
              u_wr_mem.bursts_written);
     dump_now = 1'b1;
@@ -337,47 +371,68 @@ module tb_top
     bit        write;
     bit [11:0] addr;
     bit [31:0] data;
+    bit [3:0]  strb;
   } reg_request_t;
 
+  typedef struct {
+    bit [31:0] data;
+    longint    ar_cycle;
+    longint    r_cycle;
+  } reg_result_t;
+
   reg_request_t reg_requests[$];
-  bit [31:0] reg_results[int];
+  reg_result_t reg_results[int];
   int reg_issued;
   int reg_completed;
 
   task automatic reg_access(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                            output bit [31:0] rdata);
+                            input bit [3:0] strb, output reg_result_t result);
     int ticket;
     reg_request_t request;
     ticket = reg_issued++;
     request.write = write;
     request.addr = addr;
     request.data = wdata;
+    request.strb = strb;
     reg_requests.push_back(request);
     while (reg_completed <= ticket) @(posedge clk);
-    rdata = reg_results[ticket];
+    result = reg_results[ticket];
     reg_results.delete(ticket);
   endtask
 
   task automatic reg_write(input bit [11:0] addr, input bit [31:0] data);
-    bit [31:0] unused;
-    reg_access(1'b1, addr, data, unused);
+    reg_result_t unused;
+    reg_access(1'b1, addr, data, 4'hF, unused);
+  endtask
+
+  task automatic reg_write_strb(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb);
+    reg_result_t unused;
+    reg_access(1'b1, addr, data, strb, unused);
   endtask
 
   task automatic reg_read(input bit [11:0] addr, output bit [31:0] data);
-    reg_access(1'b0, addr, '0, data);
+    reg_result_t result;
+    reg_access(1'b0, addr, '0, 4'h0, result);
+    data = result.data;
+  endtask
+
+  task automatic reg_read_timed(input bit [11:0] addr, output reg_result_t result);
+    reg_access(1'b0, addr, '0, 4'h0, result);
   endtask
 
   // Drive one access on the AXI4-Lite port, giving up when the run is aborted
-  task automatic drive_access(input reg_request_t request, output bit [31:0] data);
+  task automatic drive_access(input reg_request_t request, output reg_result_t result);
     bit address_done;
     bit data_done;
-    data = '0;
+    result.data = '0;
+    result.ar_cycle = -1;
+    result.r_cycle = -1;
     if (request.write) begin
       s_axil_awaddr  <= request.addr;
       s_axil_awprot  <= 3'($urandom);
       s_axil_awvalid <= 1'b1;
       s_axil_wdata   <= request.data;
-      s_axil_wstrb   <= 4'hF;
+      s_axil_wstrb   <= request.strb;
       s_axil_wvalid  <= 1'b1;
       address_done = 1'b0;
       data_done = 1'b0;
@@ -407,13 +462,15 @@ module tb_top
         @(posedge clk);
         if (s_axil_arready) break;
       end
+      result.ar_cycle = tb_cycle;
       s_axil_arvalid <= 1'b0;
       if (!abort_run) repeat ($urandom_range(2)) @(posedge clk);
       s_axil_rready <= 1'b1;
       while (!abort_run) begin
         @(posedge clk);
         if (s_axil_rvalid) begin
-          data = s_axil_rdata;
+          result.data = s_axil_rdata;
+          result.r_cycle = tb_cycle;
           break;
         end
       end
@@ -424,11 +481,11 @@ module tb_top
   initial begin
     forever begin
       reg_request_t request;
-      bit [31:0] data;
+      reg_result_t  result;
       while (reg_requests.size() == 0) @(posedge clk);
       request = reg_requests.pop_front();
-      drive_access(request, data);
-      reg_results[reg_completed] = data;
+      drive_access(request, result);
+      reg_results[reg_completed] = result;
       reg_completed++;
     end
   end
@@ -442,33 +499,105 @@ module tb_top
                    ));
   endtask
 
-  // Reset the engine and its memories, then access a register in the first cycle out of reset
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) begin
+      if (abort_run) return;
+      @(posedge clk);
+    end
+  endtask
+
+  // Reset the engine and its memories, then access the registers in the first cycle out of reset
   task automatic apply_reset(input int cycles);
+    bit [1:0] done;
+    longint read_edge;
+    longint write_edge;
+    bit [31:0] read_data;
+    bit [31:0] base_lo;
+    int unsigned rd_open;
+
+    // Let the register driver finish what the aborted run left
+    while (reg_completed != reg_issued) @(posedge clk);
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
     s_axil_arvalid <= 1'b0;
     s_axil_bready  <= 1'b0;
     s_axil_rready  <= 1'b0;
     #(CLOCK_PERIOD * 0.3);
+    rd_open = 0;
+    for (int p = 0; p < NUM_RD_PORTS; p++) rd_open += rd_outstanding[p];
+    if (tb_cycle != 0)
+      $display(
+          "top: reset at cycle %0d with %0d read bursts and %0d writes outstanding",
+          tb_cycle,
+          rd_open,
+          wr_outstanding
+      );
+    if (reset_configured && attempt != 0 && (rd_open < reset_rd_outstanding ||
+                                             wr_outstanding < reset_wr_outstanding))
+      report_error($sformatf(
+                   "reset in mid-traffic found %0d read bursts and %0d writes outstanding",
+                   rd_open,
+                   wr_outstanding
+                   ));
     rst_n = 1'b0;
     abort_run = 1'b0;
+    stray_enable = 1'b0;
     clear_run();
     repeat (cycles) @(posedge clk);
     #(CLOCK_PERIOD * 0.2);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    // Present a read in the first cycle the engine can accept it
-    waiting_for = "the ID read in the first cycle out of reset";
-    s_axil_araddr  <= REG_ID;
+    // Present a read and a write together in the first cycle the engine can accept them. The
+    // read is of the register written, so it returns the reset value when both are accepted in
+    // the same cycle
+    waiting_for = "the register accesses in the first cycle out of reset";
+    base_lo = {ring_base[31:6], 6'h0};
+    s_axil_araddr  <= REG_RING_BASE_LO;
     s_axil_arvalid <= 1'b1;
-    do @(posedge clk); while (!s_axil_arready);
-    s_axil_arvalid <= 1'b0;
-    s_axil_rready  <= 1'b1;
-    do @(posedge clk); while (!s_axil_rvalid);
-    s_axil_rready <= 1'b0;
-    if (s_axil_rdata != ID_VALUE)
-      report_error($sformatf("ID reads 0x%08h in the first cycle out of reset", s_axil_rdata));
+    s_axil_awaddr  <= REG_RING_BASE_LO;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wdata   <= ring_base[31:0];
+    s_axil_wstrb   <= 4'hF;
+    s_axil_wvalid  <= 1'b1;
+    done = '0;
+    read_edge = -1;
+    write_edge = -1;
+    while (!(done[0] && s_axil_arvalid == 1'b0 && done[1])) begin
+      @(posedge clk);
+      if (s_axil_arvalid && s_axil_arready) begin
+        s_axil_arvalid <= 1'b0;
+        s_axil_rready  <= 1'b1;
+        read_edge = tb_cycle;
+      end
+      if (s_axil_rready && s_axil_rvalid) begin
+        s_axil_rready <= 1'b0;
+        read_data = s_axil_rdata;
+        done[0]   = 1'b1;
+      end
+      if (s_axil_awvalid && s_axil_awready) s_axil_awvalid <= 1'b0;
+      if (s_axil_wvalid && s_axil_wready) s_axil_wvalid <= 1'b0;
+      if (write_edge < 0 && !(s_axil_awvalid && !s_axil_awready) &&
+          !(s_axil_wvalid && !s_axil_wready)) begin
+        write_edge = tb_cycle;
+        s_axil_bready <= 1'b1;
+      end
+      if (s_axil_bready && s_axil_bvalid) begin
+        s_axil_bready <= 1'b0;
+        done[1] = 1'b1;
+      end
+    end
+    $display("top: first register read accepted in cycle %0d, write in cycle %0d after reset",
+             read_edge, write_edge);
+    if (read_edge <= write_edge && read_data != 0)
+      report_error($sformatf(
+                   "RING_BASE_LO read with or before its first write returns 0x%08h, not the reset value",
+                   read_data
+                   ));
+    if (read_edge > write_edge && read_data != 0 && read_data != base_lo)
+      report_error($sformatf("RING_BASE_LO reads 0x%08h after the first write", read_data));
+    reg_expect(REG_ID, ID_VALUE, '1, "ID just after reset");
+    reg_expect(REG_RING_BASE_LO, base_lo, '1, "RING_BASE_LO after the first write");
   endtask
 
   // Check the completion entry of one job and pop it
@@ -495,6 +624,22 @@ module tb_top
     end
     if (irq_mode && !irq_seen)
       report_error($sformatf("irq low with IRQ_EN set and CQ_COUNT %0d", count));
+
+    // An entry is written only after the write responses of its job and of every earlier job
+    for (int j = 0; j <= k; j++) begin
+      int unsigned acknowledged;
+      acknowledged = 0;
+      if (job_b_beats.exists(j)) acknowledged = job_b_beats[j];
+      if (job_expect_beats.exists(j) && acknowledged < job_expect_beats[j])
+        report_miss($sformatf(
+                    "job %0d completion visible with %0d of the %0d output beats of job %0d acknowledged",
+                    k,
+                    acknowledged,
+                    job_expect_beats[j],
+                    j
+                    ));
+    end
+
     reg_read(REG_CQ_TAG, tag);
     reg_read(REG_CQ_INFO, info);
     reg_read(REG_CQ_ERR_SAMPLE, sample);
@@ -542,8 +687,10 @@ module tb_top
   longint previous_end;
 
   task automatic check_stamps(int k, longint start_stamp, longint end_stamp);
-    string prefix;
+    string  prefix;
+    longint requested;
     prefix = $sformatf("job %0d stamps", k);
+    requested = job_desc_cycle(k);
     if (start_stamp > end_stamp)
       report_miss($sformatf("%s: start %0d after end %0d", prefix, start_stamp, end_stamp));
     if (k != 0 && start_stamp <= previous_start)
@@ -553,16 +700,13 @@ module tb_top
     if (k != 0 && end_stamp < previous_end)
       report_miss($sformatf(
                   "%s: end %0d before the previous job's %0d", prefix, end_stamp, previous_end));
-    if (!desc_request_cycle.exists(jobs[k].desc_addr)) begin
+    if (requested < 0) begin
       report_error($sformatf(
                    "%s: descriptor 0x%012h completed without a read", prefix, jobs[k].desc_addr));
-    end else if (start_stamp > desc_request_cycle[jobs[k].desc_addr] + STAMP_SLACK ||
-                 start_stamp + START_LEAD_MAX < desc_request_cycle[jobs[k].desc_addr]) begin
+    end else if (start_stamp > requested + STAMP_SLACK ||
+                 start_stamp + START_LEAD_MAX < requested) begin
       report_miss($sformatf(
-                  "%s: start %0d, descriptor read seen at cycle %0d",
-                  prefix,
-                  start_stamp,
-                  desc_request_cycle[jobs[k].desc_addr]
+                  "%s: start %0d, descriptor read seen at cycle %0d", prefix, start_stamp, requested
                   ));
     end
     if (job_last_b_cycle.exists(k)) begin
@@ -576,14 +720,332 @@ module tb_top
     previous_end   = end_stamp;
   endtask
 
+  // Software writes the descriptors into their ring slots and then rings the doorbell
+  task automatic submit_jobs(int count);
+    for (int k = submitted; k < count; k++) mem_image[desc_images[k].addr] = desc_images[k].data;
+    submitted   = count;
+    waiting_for = $sformatf("doorbell for %0d jobs", count);
+    reg_write(REG_RING_TAIL, 32'(count % int'(ring_size)));
+  endtask
+
+  // Register file checks, with ENABLE clear and the engine idle
+  localparam bit [11:0] UNMAPPED[16] = '{
+      12'h00C,
+      12'h018,
+      12'h01C,
+      12'h034,
+      12'h038,
+      12'h03C,
+      12'h068,
+      12'h06C,
+      12'h07C,
+      12'h088,
+      12'h08C,
+      12'h100,
+      12'h410,
+      12'h800,
+      12'h828,
+      12'hFFC
+  };
+
+  task automatic check_registers();
+    bit [31:0] data;
+    waiting_for = "the register checks";
+    $display("top: register reset values, unmapped addresses and byte strobes");
+
+    // Reset values
+    reg_expect(REG_CTRL, 0, '1, "CTRL after reset");
+    reg_expect(REG_STATUS, STATUS_IDLE, '1, "STATUS after reset");
+    reg_expect(REG_RING_BASE_HI, 0, '1, "RING_BASE_HI after reset");
+    reg_expect(REG_RING_SIZE, 0, '1, "RING_SIZE after reset");
+    reg_expect(REG_RING_TAIL, 0, '1, "RING_TAIL after reset");
+    reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
+    for (bit [11:0] addr = REG_CQ_COUNT; addr <= REG_CQ_END_HI; addr += 4)
+      reg_expect(addr, 0, '1, $sformatf("completion register 0x%03h after reset", addr));
+    reg_expect(REG_ECC_INJECT, 0, '1, "ECC_INJECT after reset");
+    reg_expect(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED after reset");
+    reg_expect(REG_ECC_UNCORRECTED, 0, '1, "ECC_UNCORRECTED after reset");
+    reg_expect(REG_CYCLE_HI, 0, '1, "CYCLE_HI before any CYCLE_LO read");
+
+    // Unmapped addresses read zero and ignore writes
+    foreach (UNMAPPED[k]) reg_expect(UNMAPPED[k], 0, '1, $sformatf("unmapped 0x%03h", UNMAPPED[k]));
+    foreach (UNMAPPED[k]) reg_write(UNMAPPED[k], '1);
+    foreach (UNMAPPED[k])
+      reg_expect(UNMAPPED[k], 0, '1, $sformatf("unmapped 0x%03h after a write", UNMAPPED[k]));
+    reg_expect(REG_CTRL, 0, '1, "CTRL after writes to unmapped addresses");
+    reg_expect(REG_RING_SIZE, 0, '1, "RING_SIZE after writes to unmapped addresses");
+    reg_expect(REG_ECC_INJECT, 0, '1, "ECC_INJECT after writes to unmapped addresses");
+
+    // Read-only registers ignore writes
+    reg_write(REG_ID, 32'h1234_5678);
+    reg_write(REG_BUILD0, '1);
+    reg_write(REG_RING_HEAD, 32'h3);
+    reg_write(REG_CQ_COUNT, '1);
+    reg_write(REG_CQ_TAG, '1);
+    reg_write(REG_CYCLE_HI, '1);
+    reg_expect(REG_ID, ID_VALUE, '1, "ID after a write");
+    reg_expect(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, '1,
+               "BUILD0 after a write");
+    reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after a write");
+    reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after a write");
+    reg_expect(REG_CQ_TAG, 0, '1, "CQ_TAG after a write");
+    reg_write(REG_STATUS, '1);
+    reg_expect(REG_STATUS, STATUS_IDLE, '1, "STATUS after writing ones");
+    reg_write(REG_CQ_POP, 0);
+    reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after a pop of the empty queue");
+
+    // Address bits 1:0 are ignored
+    reg_expect(12'h003, ID_VALUE, '1, "ID read at offset 3");
+    reg_write(12'h02A, 32'h5);
+    reg_expect(REG_RING_SIZE, 32'h5, '1, "RING_SIZE written at offset 0x02A");
+
+    // Byte strobes
+    reg_write(REG_RING_BASE_LO, 32'h89AB_CDFF);
+    reg_expect(REG_RING_BASE_LO, 32'h89AB_CDC0, '1, "RING_BASE_LO with bits 5:0 written");
+    reg_write_strb(REG_RING_BASE_LO, 32'h1122_3344, 4'b1000);
+    reg_expect(REG_RING_BASE_LO, 32'h11AB_CDC0, '1, "RING_BASE_LO after a byte 3 write");
+    reg_write_strb(REG_RING_BASE_LO, 32'h0000_007F, 4'b0001);
+    reg_expect(REG_RING_BASE_LO, 32'h11AB_CD40, '1, "RING_BASE_LO after a byte 0 write");
+    reg_write(REG_RING_BASE_HI, 32'hFFFF_1234);
+    reg_expect(REG_RING_BASE_HI, 32'h0000_1234, '1, "RING_BASE_HI with bits 31:16 written");
+    reg_write_strb(REG_RING_BASE_HI, 32'h0000_AB00, 4'b0010);
+    reg_expect(REG_RING_BASE_HI, 32'h0000_AB34, '1, "RING_BASE_HI after a byte 1 write");
+    reg_write(REG_RING_SIZE, 32'h0000_0203);
+    reg_write_strb(REG_RING_SIZE, 32'h0000_FF07, 4'b0001);
+    reg_expect(REG_RING_SIZE, 32'h0000_0207, '1, "RING_SIZE after a byte 0 write");
+    reg_write_strb(REG_RING_SIZE, 32'hFFFF_FFFF, 4'b0000);
+    reg_expect(REG_RING_SIZE, 32'h0000_0207, '1, "RING_SIZE after a write with no strobe");
+    reg_write_strb(REG_ECC_INJECT, 32'hFFFF_FFFF, 4'b0011);
+    reg_expect(REG_ECC_INJECT, 32'h0000_7F7F, '1, "ECC_INJECT with both bit fields written");
+    reg_write(REG_ECC_INJECT, 0);
+    reg_write_strb(REG_CTRL, 32'hFFFF_FF06, 4'b0001);
+    reg_expect(REG_CTRL, 32'h6, '1, "CTRL with STOP and IRQ_EN");
+    if (irq) report_error("irq high with the completion queue empty");
+    reg_write(REG_CTRL, 0);
+
+    // A RING_SIZE write that takes effect clears the tail
+    reg_write(REG_RING_TAIL, 32'h5);
+    reg_expect(REG_RING_TAIL, 32'h5, '1, "RING_TAIL with ENABLE clear");
+    reg_write(REG_RING_SIZE, 32'h4);
+    reg_expect(REG_RING_TAIL, 0, '1, "RING_TAIL after a RING_SIZE write");
+    reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after a RING_SIZE write");
+
+    // Counters clear on a write
+    reg_write(REG_ECC_CORRECTED, '1);
+    reg_write(REG_ECC_UNCORRECTED, '1);
+    reg_expect(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED after a write");
+    reg_expect(REG_ECC_UNCORRECTED, 0, '1, "ECC_UNCORRECTED after a write");
+    if (desc_fetches != 0) report_error("descriptor read while ENABLE was clear");
+  endtask
+
+  // The cycle counter against the cycles of the AXI4-Lite read
+  task automatic check_cycle_counter();
+    reg_result_t low;
+    reg_result_t later;
+    bit [31:0] high;
+    waiting_for = "the cycle counter checks";
+    reg_read_timed(REG_CYCLE_LO, low);
+    reg_read(REG_CYCLE_HI, high);
+    reg_read_timed(REG_CYCLE_LO, later);
+    if (abort_run) return;
+    if (longint'(low.data) + STAMP_SLACK < low.ar_cycle || longint'(low.data) > low.r_cycle + STAMP_SLACK)
+      report_error($sformatf(
+                   "CYCLE_LO reads %0d, read accepted in cycle %0d and returned in %0d",
+                   low.data,
+                   low.ar_cycle,
+                   low.r_cycle
+                   ));
+    if (high != 32'(tb_cycle >> 32))
+      report_error($sformatf("CYCLE_HI reads 0x%08h after a CYCLE_LO read", high));
+    if (later.data <= low.data)
+      report_error($sformatf("CYCLE_LO reads %0d after %0d", later.data, low.data));
+    $display("top: cycle counter %0d at cycle %0d", low.data, low.ar_cycle);
+  endtask
+
+  // DOORBELL_ERR and the ring registers frozen while ENABLE is set
+  task automatic check_doorbell_error();
+    waiting_for = "the doorbell error checks";
+    $display("top: doorbell at RING_SIZE and ring writes with ENABLE set");
+    reg_write(REG_RING_TAIL, ring_size);
+    reg_expect(REG_RING_TAIL, 0, '1, "RING_TAIL after a doorbell at RING_SIZE");
+    reg_expect(REG_STATUS, 32'h4, 32'h4, "STATUS.DOORBELL_ERR after a doorbell at RING_SIZE");
+    reg_write(REG_RING_TAIL, 32'hFFFF);
+    reg_write_strb(REG_STATUS, 32'h4, 4'b0000);
+    reg_expect(REG_STATUS, 32'h4, 32'h4, "STATUS.DOORBELL_ERR after a write with no strobe");
+    reg_write(REG_STATUS, 32'h0);
+    reg_expect(REG_STATUS, 32'h4, 32'h4, "STATUS.DOORBELL_ERR after writing zero");
+    reg_write(REG_STATUS, 32'h4);
+    reg_expect(REG_STATUS, 32'h0, 32'h4, "STATUS.DOORBELL_ERR after writing one");
+    reg_write(REG_RING_SIZE, ring_size + 5);
+    reg_write(REG_RING_BASE_LO, ring_base[31:0] + 32'h40);
+    reg_write(REG_RING_BASE_HI, 32'(ring_base[47:32]) + 1);
+    reg_expect(REG_RING_SIZE, ring_size, '1, "RING_SIZE written with ENABLE set");
+    reg_expect(REG_RING_BASE_LO, {ring_base[31:6], 6'h0}, '1,
+               "RING_BASE_LO written with ENABLE set");
+    reg_expect(REG_RING_BASE_HI, 32'(ring_base[47:32]), '1, "RING_BASE_HI written with ENABLE set");
+    wait_cycles(200);
+    reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after ignored doorbells");
+    if (desc_fetches != 0) report_error("descriptor read after an ignored doorbell");
+  endtask
+
+  // STOP holds back descriptor fetches and IDLE follows the jobs in flight
+  task automatic check_stop_idle();
+    bit [31:0] status;
+    bit [31:0] head;
+    bit [31:0] count;
+    int unsigned fetched;
+    longint deadline;
+    bit [31:0] ctrl;
+    waiting_for = "the STOP and IDLE checks";
+    ctrl = irq_mode ? CTRL_IRQ_EN : 0;
+    $display("top: STOP with job 0 in flight at cycle %0d", tb_cycle);
+    reg_write(REG_CTRL, ctrl | CTRL_STOP);
+    reg_read(REG_STATUS, status);
+    if (status[0] || status[6:4] == 0)
+      report_error($sformatf("STATUS reads 0x%08h with job 0 in flight", status));
+    reg_write(REG_RING_SIZE, ring_size + 1);
+    reg_expect(REG_RING_SIZE, ring_size, '1,
+               "RING_SIZE written with ENABLE clear and a job in flight");
+    reg_write(REG_CTRL, ctrl | CTRL_STOP | CTRL_ENABLE);
+
+    // Ring for one more job, which must wait
+    if (submitted < int'(num_jobs) && submitted < collected + int'(ring_size) - 1)
+      submit_jobs(submitted + 1);
+
+    // Jobs in flight finish and nothing more is fetched
+    deadline = tb_cycle + 100000;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (abort_run) return;
+    end while (!status[0] && tb_cycle < deadline);
+    if (!status[0]) report_error("IDLE never set after STOP");
+    if (status[6:4] != 0) report_error($sformatf("STATUS reads 0x%08h with IDLE set", status));
+    reg_read(REG_RING_HEAD, head);
+    fetched = desc_fetches;
+    if (head != fetched % ring_size || fetched == 0)
+      report_error($sformatf("RING_HEAD %0d after %0d descriptor reads", head, fetched));
+    if (submitted <= int'(fetched))
+      report_error("no descriptor was waiting in the ring while STOP was set");
+    wait_cycles(1000);
+    reg_expect(REG_RING_HEAD, head, '1, "RING_HEAD while stopped");
+    reg_expect(REG_STATUS, STATUS_IDLE, 32'h71, "STATUS while stopped");
+    reg_read(REG_CQ_COUNT, count);
+    if (desc_fetches != fetched)
+      report_error($sformatf("%0d descriptors read while stopped", desc_fetches - fetched));
+    if (count != fetched - collected)
+      report_error($sformatf(
+                   "CQ_COUNT %0d after %0d jobs fetched and %0d popped", count, fetched, collected
+                   ));
+    $display("top: stopped with %0d jobs fetched, %0d completions waiting", fetched, count);
+    reg_write(REG_CTRL, ctrl | CTRL_ENABLE);
+  endtask
+
+  // A full completion queue holds back fetches until an entry is popped
+  task automatic check_cq_full();
+    bit [31:0] count;
+    bit [31:0] status;
+    longint deadline;
+    waiting_for = "a full completion queue";
+    deadline = tb_cycle + 200000;
+    do begin
+      wait_cycles(50);
+      reg_read(REG_CQ_COUNT, count);
+      if (abort_run) return;
+    end while (count < CQ_DEPTH && tb_cycle < deadline);
+    if (count != CQ_DEPTH) begin
+      report_error($sformatf("CQ_COUNT reads %0d, expected a full queue of %0d", count, CQ_DEPTH));
+      return;
+    end
+    $display("top: completion queue full at cycle %0d", tb_cycle);
+    reg_read(REG_STATUS, status);
+    if (status[3] != 1'b1 || status[6:4] != 0)
+      report_error($sformatf("STATUS reads 0x%08h with the completion queue full", status));
+    if (irq_mode && !irq) report_error("irq low with a full completion queue");
+    wait_cycles(1000);
+    reg_expect(REG_CQ_COUNT, CQ_DEPTH, '1, "CQ_COUNT while full");
+    reg_expect(REG_RING_HEAD, CQ_DEPTH % ring_size, '1, "RING_HEAD while the queue is full");
+    reg_expect(REG_STATUS, STATUS_IDLE | 32'h8, 32'h79, "STATUS while the queue is full");
+    if (desc_fetches != CQ_DEPTH)
+      report_error($sformatf(
+                   "%0d descriptors read with a completion queue of %0d", desc_fetches, CQ_DEPTH));
+
+    // One pop lets exactly one more job in
+    collect_completion(collected);
+    collected++;
+    deadline = tb_cycle + 20000;
+    while (desc_fetches == CQ_DEPTH && tb_cycle < deadline && !abort_run) @(posedge clk);
+    if (desc_fetches != CQ_DEPTH + 1)
+      report_error($sformatf("%0d descriptors read after one pop of a full queue", desc_fetches));
+  endtask
+
+  // Stray responses with nothing outstanding set PROTO_ERR and change nothing else
+  task automatic check_proto_err();
+    bit [31:0] head;
+    waiting_for = "the stray response checks";
+    $display("top: stray R beat and B response with the engine idle");
+    reg_read(REG_RING_HEAD, head);
+    stray_r_now = 1'b1;
+    while (stray_r_now && !abort_run) @(posedge clk);
+    wait_cycles(5);
+    reg_expect(REG_STATUS, STATUS_IDLE | 32'h2, 32'h7F, "STATUS after a stray R beat");
+    reg_write(REG_STATUS, 32'h2);
+    reg_expect(REG_STATUS, STATUS_IDLE, 32'h7F, "STATUS after clearing PROTO_ERR");
+    stray_b_now = 1'b1;
+    while (stray_b_now && !abort_run) @(posedge clk);
+    wait_cycles(5);
+    reg_expect(REG_STATUS, STATUS_IDLE | 32'h2, 32'h7F, "STATUS after a stray B response");
+    reg_write(REG_STATUS, 32'h2);
+    reg_expect(REG_STATUS, STATUS_IDLE, 32'h7F, "STATUS after clearing PROTO_ERR");
+    reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after stray responses");
+    reg_expect(REG_RING_HEAD, head, '1, "RING_HEAD after stray responses");
+  endtask
+
+  // The next job's descriptor and table array are read before the last row request of a job
+  task automatic check_table_prefetch();
+    for (int k = 0; k + 1 < int'(num_jobs); k++) begin
+      longint desc_cycle;
+      longint table_cycle;
+      if (!job_last_row_cycle.exists(k) || !table_array_addr.exists(k + 1)) continue;
+      desc_cycle = job_desc_cycle(k + 1);
+      table_cycle = ctl_request_cycles.exists(table_array_addr[k+1]) ?
+          ctl_request_cycles[table_array_addr[k+1]][0] : -1;
+      $display(
+          "top: job %0d: descriptor read %0d, table array read %0d, last row of job %0d %0d, first row %0d",
+          k + 1, desc_cycle, table_cycle, k, job_last_row_cycle[k], job_first_row_cycle.exists(
+          k + 1) ? job_first_row_cycle[k+1] : -1);
+      if (desc_cycle < 0 || desc_cycle >= job_last_row_cycle[k])
+        report_error($sformatf(
+                     "job %0d descriptor read at %0d, not before the last row of job %0d at %0d",
+                     k + 1,
+                     desc_cycle,
+                     k,
+                     job_last_row_cycle[k]
+                     ));
+      if (table_cycle < 0 || table_cycle >= job_last_row_cycle[k])
+        report_error($sformatf(
+                     "job %0d table array read at %0d, not before the last row of job %0d at %0d",
+                     k + 1,
+                     table_cycle,
+                     k,
+                     job_last_row_cycle[k]
+                     ));
+    end
+    if (job_last_row_cycle.size() != num_jobs)
+      report_error($sformatf(
+                   "row requests seen for %0d of %0d jobs", job_last_row_cycle.size(), num_jobs));
+  endtask
+
   // Program the ring, ring the doorbells and collect every completion
   task automatic run_jobs();
     bit [31:0] data;
     int next_doorbell;
     longint doorbell_cycle;
     longint poll_cycle;
+    bit stop_pending;
+    bit cq_full_pending;
 
     collected = 0;
+    submitted = 0;
     reg_expect(REG_ID, ID_VALUE, '1, "ID");
     reg_expect(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, '1,
                "BUILD0");
@@ -591,6 +1053,9 @@ module tb_top
     reg_expect(REG_STATUS, STATUS_IDLE, '1, "STATUS after reset");
     reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
     reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after reset");
+    if (case_checks.exists("registers") && attempt == 0) check_registers();
+    if (case_checks.exists("cycle")) check_cycle_counter();
+    if (abort_run) return;
 
     waiting_for = "ring setup";
     reg_write(REG_RING_BASE_LO, ring_base[31:0]);
@@ -600,8 +1065,13 @@ module tb_top
     reg_expect(REG_RING_BASE_HI, 32'(ring_base[47:32]), '1, "RING_BASE_HI");
     reg_expect(REG_RING_SIZE, ring_size, '1, "RING_SIZE");
     reg_write(REG_CTRL, CTRL_ENABLE | (irq_mode ? CTRL_IRQ_EN : 0));
+    if (case_checks.exists("doorbell_err")) check_doorbell_error();
     if (abort_run) return;
 
+    // Stray responses go into the run that is checked, after any reset in mid-traffic
+    stray_enable = !reset_configured || resets_in_traffic != 0;
+    stop_pending = case_checks.exists("stop_idle");
+    cq_full_pending = case_checks.exists("cq_full");
     next_doorbell = 0;
     doorbell_cycle = tb_cycle;
     poll_cycle = tb_cycle + (irq_mode ? 20000 : 0);
@@ -610,19 +1080,38 @@ module tb_top
     while (collected < int'(num_jobs)) begin
       if (abort_run) return;
 
-      // Doorbells at random times
+      // Doorbells at random times. A ring smaller than the case is refilled only with slots
+      // whose jobs have completed
       if (next_doorbell < doorbells.size() && tb_cycle >= doorbell_cycle) begin
-        waiting_for = $sformatf("doorbell %0d", doorbells[next_doorbell]);
-        reg_write(REG_RING_TAIL, doorbells[next_doorbell]);
-        next_doorbell++;
-        doorbell_cycle = tb_cycle + longint'($urandom_range(3000));
+        int target;
+        int submitted_before;
+        submitted_before = submitted;
+        target = int'(doorbells[next_doorbell]);
+        if (target > collected + int'(ring_size) - 1) target = collected + int'(ring_size) - 1;
+        if (target > submitted) submit_jobs(target);
+        if (submitted >= int'(doorbells[next_doorbell])) begin
+          next_doorbell++;
+          doorbell_cycle = tb_cycle + longint'($urandom_range(3000));
+        end
+        if (submitted != submitted_before) continue;
+      end
+
+      // Scenarios that need jobs in flight
+      if (stop_pending && desc_fetches != 0) begin
+        stop_pending = 1'b0;
+        check_stop_idle();
+        continue;
+      end
+      if (cq_full_pending && submitted == int'(num_jobs)) begin
+        cq_full_pending = 1'b0;
+        check_cq_full();
         continue;
       end
 
       // Completions on irq or by polling. Polling stays on, slowly, in interrupt mode so a
       // missing irq is reported rather than hanging
       waiting_for = $sformatf("the completion of job %0d", collected);
-      if ((irq_mode && irq) || tb_cycle >= poll_cycle) begin
+      if (!cq_full_pending && ((irq_mode && irq) || tb_cycle >= poll_cycle)) begin
         reg_read(REG_CQ_COUNT, data);
         if (abort_run) return;
         if (data > CQ_DEPTH) report_error($sformatf("CQ_COUNT reads %0d", data));
@@ -637,6 +1126,7 @@ module tb_top
         @(posedge clk);
       end
     end
+    if (stop_pending || cq_full_pending) report_error("the case ended before its scenario ran");
 
     // Engine idle and queue empty
     waiting_for = "STATUS.IDLE after the last job";
@@ -644,20 +1134,69 @@ module tb_top
       reg_read(REG_STATUS, data);
       if (abort_run) return;
     end while (!data[0]);
+    reset_window = 1'b0;
+    if (stray_r_done + stray_b_done != 0) begin
+      $display("top: %0d stray R beats and %0d stray B responses injected", stray_r_done,
+               stray_b_done);
+      if (!data[1]) report_error("PROTO_ERR clear after stray responses");
+      reg_write(REG_STATUS, 32'h2);
+      reg_read(REG_STATUS, data);
+    end
+    if (stray_r_done < stray_r_wanted || stray_b_done < stray_b_wanted)
+      report_error($sformatf(
+                   "only %0d of %0d stray R beats and %0d of %0d stray B responses injected",
+                   stray_r_done,
+                   stray_r_wanted,
+                   stray_b_done,
+                   stray_b_wanted
+                   ));
     if (data[6:1] != 0) report_error($sformatf("STATUS reads 0x%08h after the last job", data));
     reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after the last pop");
     reg_expect(REG_CQ_TAG, 0, '1, "CQ_TAG of an empty queue");
-    reg_expect(REG_RING_HEAD, doorbells[doorbells.size()-1], '1, "RING_HEAD after the last job");
+    reg_expect(REG_RING_HEAD, doorbells[doorbells.size()-1] % ring_size, '1,
+               "RING_HEAD after the last job");
     if (irq) report_error("irq high with the completion queue empty");
 
     // Write port drained
     waiting_for = "write responses";
     while (u_wr_mem.outstanding != 0) @(posedge clk);
+
+    // Checks with the engine idle
+    if (case_checks.exists("cycle")) check_cycle_counter();
+    if (case_checks.exists("proto_err")) check_proto_err();
+    if (case_checks.exists("ecc_zero")) begin
+      reg_expect(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED after the jobs");
+      reg_expect(REG_ECC_UNCORRECTED, 0, '1, "ECC_UNCORRECTED after the jobs");
+    end
+  endtask
+
+  // Write responses of a held job wait for the next job's descriptor read and then some more
+  task automatic hold_write_responses();
+    longint deadline;
+    int started;
+    started = attempt;
+    b_hold_active = 1'b1;
+    deadline = tb_cycle + 100000;
+    while (job_desc_cycle(b_hold_after) < 0 && tb_cycle < deadline && !abort_run) @(posedge clk);
+    if (abort_run) return;
+    if (job_desc_cycle(b_hold_after) < 0)
+      report_error($sformatf(
+                   "job %0d descriptor not read while job %0d write responses were held",
+                   b_hold_after,
+                   b_hold_job
+                   ));
+    wait_cycles(b_hold_cycles);
+    if (abort_run || attempt != started) return;
+    $display("top: write responses of job %0d released at cycle %0d with %0d bursts waiting",
+             b_hold_job, tb_cycle, u_wr_mem.responses.size());
+    if (u_wr_mem.responses.size() == 0)
+      report_error($sformatf("no write response of job %0d was waiting when released", b_hold_job));
+    u_wr_mem.space_responses(B_RELEASE_GAP);
+    b_hold_active = 1'b0;
   endtask
 
   // Load the case before any simulation time passes
   bit case_loaded;
-  int resets_in_traffic;
 
   initial begin
     string dir;
@@ -688,6 +1227,17 @@ module tb_top
         break;
       end
     end
+    foreach (case_checks[name]) begin
+      if (!(name inside {"registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero",
+                         "proto_err", "table_prefetch"}))
+        report_error($sformatf("unknown check %s in the case", name));
+    end
+    if ((stray_r_wanted + stray_b_wanted != 0 || case_checks.exists(
+            "proto_err"
+        )) && !$test$plusargs(
+            "inject_stray"
+        ))
+      report_error("stray responses need +inject_stray for the write port checker");
     irq_mode = case_seed[0];
     $display(
         "top: case %s, seed %0d, %0d jobs, %0d memory beats, %0d output beats, completions by %0s",
@@ -725,26 +1275,46 @@ module tb_top
     while (!case_loaded) #1;
     if (error_count != 0) finish_test();
 
-    // Reset once half of the output is written, then run the whole case again
-    if (reset_mid) begin
-      fork
-        begin
-          while (written_count.size() < (expect_image.size() + 1) / 2 || written_count.size() == 0)
-          @(posedge clk);
-          abort_run = 1'b1;
-        end
-      join_none
-    end
-    for (int attempt = 0; attempt < 2; attempt++) begin
+    // Reset once half of the output is written, or once enough bursts are outstanding, then run
+    // the whole case again
+    for (attempt = 0; attempt < 2; attempt++) begin
       apply_reset(attempt == 0 ? 8 : 3 + $urandom_range(10));
+      reset_window = attempt == 0 && (reset_mid || reset_configured);
+      if (reset_window) begin
+        fork
+          begin
+            while (reset_window) begin
+              int unsigned rd_open;
+              @(posedge clk);
+              rd_open = 0;
+              for (int p = 0; p < NUM_RD_PORTS; p++) rd_open += rd_outstanding[p];
+              if (reset_mid && written_count.size() >= (expect_image.size() + 1) / 2 &&
+                  written_count.size() != 0)
+                break;
+              if (reset_configured && rd_open >= reset_rd_outstanding &&
+                  wr_outstanding >= reset_wr_outstanding)
+                break;
+            end
+            if (reset_window) abort_run = 1'b1;
+          end
+        join_none
+      end
+      if (b_hold_configured) begin
+        fork
+          hold_write_responses();
+        join_none
+      end
       run_jobs();
+      reset_window = 1'b0;
       if (!abort_run) break;
       resets_in_traffic++;
       $display("top: reset in mid-traffic at cycle %0d with %0d completions collected", tb_cycle,
                collected);
     end
-    if (reset_mid && resets_in_traffic == 0)
+    if ((reset_mid || reset_configured) && resets_in_traffic == 0)
       report_error("the case finished before the reset in mid-traffic");
+    if (case_checks.exists("table_prefetch")) check_table_prefetch();
+    u_perf_mon.report();
 
     waiting_for   = "the scoreboard";
     check_request = 1'b1;

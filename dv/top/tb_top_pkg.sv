@@ -50,6 +50,36 @@ package tb_top_pkg;
 
   job_cfg_t jobs[$];
 
+  // Directed-case knobs
+  typedef struct {
+    addr_t addr;
+    beat_t data;
+  } desc_image_t;
+
+  typedef struct {
+    int    job;
+    addr_t low;
+    addr_t high;
+  } row_span_t;
+
+  desc_image_t desc_images[$];
+  int unsigned rd_delay[addr_t];
+  bit case_checks[string];
+  bit reset_configured;
+  int unsigned reset_rd_outstanding;
+  int unsigned reset_wr_outstanding;
+  int unsigned stray_r_wanted;
+  int unsigned stray_b_wanted;
+  bit b_hold_configured;
+  int b_hold_job;
+  int b_hold_after;
+  int unsigned b_hold_cycles;
+  row_span_t row_spans[$];
+  addr_t table_array_addr[int];
+  string measure_kind;
+  real measure_value;
+  real measure_tolerance;
+
   typedef struct {
     bit [31:0]   tag;
     bit [6:0]    errors;
@@ -64,8 +94,24 @@ package tb_top_pkg;
 
   // Observed events
   longint tb_cycle;
-  longint desc_request_cycle[addr_t];
+  longint ctl_request_cycles[addr_t][$];
+  int unsigned desc_fetches;
   longint job_last_b_cycle[int];
+  longint job_first_row_cycle[int];
+  longint job_last_row_cycle[int];
+  int unsigned job_b_beats[int];
+  int unsigned job_expect_beats[int];
+  longint written_cycle[addr_t];
+  int unsigned rd_outstanding[4];
+  int unsigned wr_outstanding;
+
+  // Stray responses and held write responses, driven by the testbench
+  bit stray_enable;
+  int unsigned stray_r_done;
+  int unsigned stray_b_done;
+  bit stray_r_now;
+  bit stray_b_now;
+  bit b_hold_active;
   int error_count;
   int miss_lines;
   int max_miss_lines = 100000;
@@ -141,6 +187,61 @@ package tb_top_pkg;
     return count;
   endfunction
 
+  // Load a file of ADDR CYCLES lines
+  function automatic int load_delays(string path);
+    int fd;
+    int count;
+    addr_t addr;
+    int cycles;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return -1;
+    end
+    count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      int fields;
+      fields = $fscanf(fd, "%h %d\n", addr, cycles);
+      if (fields == 2 && cycles > 0) begin
+        rd_delay[addr] = cycles;
+        count++;
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_error($sformatf("unparsed line %0d in %s", count + 1, path));
+        break;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // Load the descriptor of every job in ring order
+  function automatic void load_descriptors(string path);
+    int fd;
+    desc_image_t image;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      int fields;
+      fields = $fscanf(fd, "%h %h\n", image.addr, image.data);
+      if (fields == 2) desc_images.push_back(image);
+      else if (fields > 0 || !$feof(fd)) begin
+        report_error($sformatf("unparsed line %0d in %s", desc_images.size() + 1, path));
+        break;
+      end
+    end
+    $fclose(fd);
+    if (desc_images.size() != num_jobs)
+      report_error($sformatf(
+                   "%s holds %0d descriptors, expected %0d", path, desc_images.size(), num_jobs));
+  endfunction
+
   function automatic void load_config(string path);
     int fd;
     string key;
@@ -204,6 +305,33 @@ package tb_top_pkg;
           if (number != jobs.size()) fields = -1;
           jobs.push_back(job);
         end
+        "check": begin
+          string name;
+          fields = $fscanf(fd, "%s", name) - 1;
+          case_checks[name] = 1'b1;
+        end
+        "reset": begin
+          fields = $fscanf(fd, "%d %d", reset_rd_outstanding, reset_wr_outstanding) - 2;
+          reset_configured = 1'b1;
+        end
+        "stray": fields = $fscanf(fd, "%d %d", stray_r_wanted, stray_b_wanted) - 2;
+        "b_hold": begin
+          fields = $fscanf(fd, "%d %d %d", b_hold_job, b_hold_after, b_hold_cycles) - 3;
+          b_hold_configured = 1'b1;
+        end
+        "rows": begin
+          row_span_t span;
+          fields = $fscanf(fd, "%d %h %h", span.job, span.low, span.high) - 3;
+          row_spans.push_back(span);
+        end
+        "tarray": begin
+          int number;
+          addr_t addr;
+          fields = $fscanf(fd, "%d %h", number, addr) - 2;
+          table_array_addr[number] = addr;
+        end
+        "measure":
+        fields = $fscanf(fd, "%s %f %f", measure_kind, measure_value, measure_tolerance) - 3;
         "end": begin
           fields = 0;
           ended  = 1'b1;
@@ -264,10 +392,37 @@ package tb_top_pkg;
     void'(load_beats({dir, "/expect.hex"}, expect_image));
     void'(load_responses({dir, "/rd_err.txt"}, rd_resp));
     void'(load_responses({dir, "/wr_err.txt"}, wr_resp));
+    void'(load_delays({dir, "/rd_delay.txt"}));
+    load_descriptors({dir, "/desc.hex"});
+    foreach (expect_image[addr]) begin
+      int job;
+      job = job_of(addr);
+      job_expect_beats[job] = job_expect_beats.exists(job) ? job_expect_beats[job] + 1 : 1;
+    end
+  endfunction
+
+  // Job whose table rows hold an address, or -1
+  function automatic int row_job_of(addr_t addr);
+    foreach (row_spans[k]) begin
+      if (addr >= row_spans[k].low && addr < row_spans[k].high) return row_spans[k].job;
+    end
+    return -1;
+  endfunction
+
+  // Cycle in which the descriptor of a job was requested, or -1. A ring slot is read once
+  // for every pass of the ring, so job k takes the read of its slot numbered k / RING_SIZE
+  function automatic longint job_desc_cycle(int job);
+    int pass;
+    addr_t addr;
+    addr = jobs[job].desc_addr;
+    pass = job / int'(ring_size);
+    if (!ctl_request_cycles.exists(addr) || ctl_request_cycles[addr].size() <= pass) return -1;
+    return ctl_request_cycles[addr][pass];
   endfunction
 
   // Read one beat of the image
-  function automatic void read_beat(addr_t addr, int port, output beat_t data, output bit [1:0] resp);
+  function automatic void read_beat(addr_t addr, int port, output beat_t data,
+                                    output bit [1:0] resp);
     data = '0;
     resp = 2'b00;
     if (rd_resp.exists(addr)) begin
@@ -395,8 +550,13 @@ package tb_top_pkg;
   function automatic void clear_run();
     written_image.delete();
     written_count.delete();
-    desc_request_cycle.delete();
+    written_cycle.delete();
+    ctl_request_cycles.delete();
+    desc_fetches = 0;
     job_last_b_cycle.delete();
+    job_first_row_cycle.delete();
+    job_last_row_cycle.delete();
+    job_b_beats.delete();
   endfunction
 
 endpackage

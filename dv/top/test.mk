@@ -1,6 +1,6 @@
-# Top-level tests: a directed FP32 job, then seeded random sum jobs on the default and small builds
+# Top-level tests: first job and seeded random jobs, directed cases, performance measurements
 
-TESTS += top
+TESTS += top top-directed
 
 TOP_DIR        := dv/top
 TOP_BUILD      := $(BUILD)/top
@@ -14,7 +14,7 @@ TOP_AXI_CHK    := dv/chk/fsh_axi_rd_chk.sv dv/chk/fsh_axi_wr_chk.sv dv/chk/fsh_a
 TOP_UNIT_CHK   := $(foreach c,$(wildcard dv/chk/fsh_*_chk.sv),\
                     $(if $(filter rtl/$(notdir $(c:_chk.sv=.sv)),$(TOP_RTL)),$(c)))
 TOP_TB         := $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR)/tb_axi_wr_mem.sv \
-                  $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_top.sv
+                  $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
 
@@ -22,16 +22,19 @@ TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
 TOP_IA_LATENCY ?= 0
 TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON)
 
+# Build tb_top: $(1) build folder, $(2) build name, $(3) extra defines
+define top_verilate
+$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_top $(TOP_PARAMS_$(2)) $(TOP_DEFINES) $(3) \
+  -Mdir $(1)/obj -o tb_top -f $(TOP_FILELIST) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) \
+  > $(1)/build.log 2>&1; echo $$? > $(1)/build.rc
+endef
+
 .PHONY: test-top
 test-top:
 	@mkdir -p $(addprefix $(TOP_BUILD)/,$(TOP_BUILDS))
-	@for build in $(TOP_BUILDS); do \
-	  echo "top: building tb_top, $$build build"; \
-	  if [ $$build = small ]; then params="$(TOP_PARAMS_small)"; else params="$(TOP_PARAMS_default)"; fi; \
-	  { $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_top $$params $(TOP_DEFINES) \
-	      -Mdir $(TOP_BUILD)/$$build/obj -o tb_top -f $(TOP_FILELIST) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) \
-	      > $(TOP_BUILD)/$$build/build.log 2>&1; echo $$? > $(TOP_BUILD)/$$build/build.rc; } & \
-	done; wait
+	@echo "top: building tb_top, default and small builds"
+	@{ $(call top_verilate,$(TOP_BUILD)/default,default); } & \
+	 { $(call top_verilate,$(TOP_BUILD)/small,small); } & wait
 	@failed=""; \
 	for build in $(TOP_BUILDS); do \
 	  if [ "$$(cat $(TOP_BUILD)/$$build/build.rc)" != 0 ]; then \
@@ -64,3 +67,75 @@ test-top:
 	done; \
 	if [ -n "$$failed" ]; then echo "FAIL top:$$failed"; exit 1; fi; \
 	echo "PASS top"
+
+# Directed cases, each named after the file in dv/tests/cases that describes it
+TOP_DIRECTED_BUILD := $(BUILD)/top-directed
+TOP_DIRECTED_JOBS  ?= 4
+TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_decerr bf16_d80_unaligned \
+                      first_error_order empty_bag_mean slverr_last_row reset_mid_traffic \
+                      desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers
+TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
+                        f_not_multiple_n16
+TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8
+TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
+
+# Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label
+define top_run_case
+dir=$(1); rm -rf $$dir; mkdir -p $$dir; \
+if [ "$$(cat $(2)/build.rc 2>/dev/null)" != 0 ]; then \
+  echo "FAIL no testbench build" > $$dir/result; \
+elif ! $(PYTHON) dv/model/fsh_gen.py --case dv/tests/cases/$(3).json --build $(notdir $(2)) \
+    --out $$dir > $$dir/gen.log 2>&1; then \
+  echo "FAIL generator, see $$dir/gen.log" > $$dir/result; \
+else \
+  seed=$$(sed -n 's/^seed //p' $$dir/config.txt); \
+  timeout $(TOP_TIMEOUT) $(2)/obj/tb_top $(VLT_RUN) +verilator+seed+$$seed +case=$$dir \
+    $$(cat $$dir/plusargs.txt) > $$dir/run.log 2>&1; rc=$$?; \
+  grep '^measure:' $$dir/run.log; \
+  if [ $$rc = 0 ] && grep -q '^PASS top' $$dir/run.log; then echo PASS > $$dir/result; \
+  else echo "FAIL exit $$rc, see $$dir/run.log" > $$dir/result; \
+    grep -m 12 -E '^(ERROR|MISS|FAIL|%Error)' $$dir/run.log | sed 's|^|$(4): |'; fi; \
+fi; \
+echo "$(4): $$(cat $$dir/result)"
+endef
+
+.PHONY: test-top-directed
+test-top-directed:
+	@mkdir -p $(addprefix $(TOP_DIRECTED_BUILD)/,$(TOP_BUILDS))
+	@echo "top-directed: building tb_top, default and small builds"
+	@{ $(call top_verilate,$(TOP_DIRECTED_BUILD)/default,default); } & \
+	 { $(call top_verilate,$(TOP_DIRECTED_BUILD)/small,small); } & wait
+	@for build in $(TOP_BUILDS); do \
+	  if [ "$$(cat $(TOP_DIRECTED_BUILD)/$$build/build.rc)" != 0 ]; then \
+	    tail -n 30 $(TOP_DIRECTED_BUILD)/$$build/build.log; \
+	    echo "top-directed: $$build build failed, see $(TOP_DIRECTED_BUILD)/$$build/build.log"; \
+	  fi; \
+	done
+	@echo "top-directed: running $(words $(TOP_DIRECTED_RUNS)) cases, $(TOP_DIRECTED_JOBS) at a time"
+	@$(MAKE) --no-print-directory -j$(TOP_DIRECTED_JOBS) $(TOP_DIRECTED_RUNS)
+	@failed=""; \
+	for run in $(patsubst top-directed-run/%,%,$(TOP_DIRECTED_RUNS)); do \
+	  if ! grep -q '^PASS' $(TOP_DIRECTED_BUILD)/$$run/result 2>/dev/null; then failed="$$failed $$run"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL top-directed:$$failed"; exit 1; fi; \
+	echo "PASS top-directed"
+
+.PHONY: $(TOP_DIRECTED_RUNS)
+$(TOP_DIRECTED_RUNS): top-directed-run/%:
+	@echo "top-directed: $*: running"
+	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_DIRECTED_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*)
+
+# Performance measurements on the default build. The gather figure is taken at the pooling
+# unit input, so its build reads the engine's internal nets
+.PHONY: measure measure-gather measure-overlap
+measure: measure-gather measure-overlap
+
+measure-gather measure-overlap: measure-%:
+	@mkdir -p $(BUILD)/measure-$*/default
+	@echo "measure-$*: building tb_top, default build"
+	@$(call top_verilate,$(BUILD)/measure-$*/default,default,$(if $(filter gather,$*),+define+FSH_PERF_NETS))
+	@if [ "$$(cat $(BUILD)/measure-$*/default/build.rc)" != 0 ]; then \
+	  tail -n 30 $(BUILD)/measure-$*/default/build.log; echo "measure-$*: build failed"; fi
+	@echo "measure-$*: running measure_$*"
+	@$(call top_run_case,$(BUILD)/measure-$*/default/run,$(BUILD)/measure-$*/default,measure_$*,measure-$*)
+	@grep -q '^PASS' $(BUILD)/measure-$*/default/run/result
