@@ -107,8 +107,9 @@ design as it stands.
        the release pipeline that sample 0 needs, so the engine hangs. D = 128
        hangs the same way.
      - high
-     - The last bag of a sample enters the window only after every vector of
-       the earlier samples has been written.
+     - The piece that completes a sample is released only after every vector
+       of the earlier samples has been written, so the held write can never
+       block rows that an earlier sample needs.
      - Top-level case with a 100-row bag in sample 0 and a one-row bag in
        sample 1 at D = 64 and D = 128, and the admission rule in the reorder
        buffer test.

@@ -126,11 +126,11 @@ admitted only when all of the following hold.
   finished chunk as it leaves the adder loop, so the old sum is never
   overwritten before it is read. Empty bags need no accumulator.
 * No open bag uses the shared multiplier in the other way. A mean bag is not
-  admitted while a weighted-sum bag holds accumulators, and the reverse.
-* If it is the last bag of its sample, every vector of all earlier samples has
-  been written (``spad_rob_written`` has reached its serial). This keeps a
-  completing write that is held at the start gate from blocking the rows
-  that an earlier sample still needs.
+  admitted while a weighted-sum bag holds accumulators, and the reverse. A
+  weighted-sum bag also waits until ``ROB_MULT_DRAIN`` (``POOL_STAGES``)
+  enabled cycles have passed since the last mean piece with rows was
+  released, so that the mean multiply of the chunks released before it has
+  left the multiplier.
 
 Release
 -------
@@ -145,6 +145,13 @@ the same accumulator are released at least ``FP_ADD_STAGES`` enabled cycles
 apart. The release register, the dequantizer and the pooling unit up to its
 output form one pipeline that advances when ``pool_pipe_en`` is high, so the
 spacing at release is the spacing at the adders.
+
+The piece that completes a sample (the last piece of the last unfinished
+bag of a sample whose last bag is in the window) is released only when every
+vector of all earlier samples has been written, that is when
+``spad_rob_written`` has reached its serial. This keeps a completing write
+that is held at the start gate from blocking the rows that an earlier sample
+still needs.
 
 A piece carries three beats of the row (the beat holding its first byte and
 the two after it) and ``gran``, the 16-byte granule of its first byte in the

@@ -7,6 +7,7 @@ const
   NBEATS: 2;    -- data-store beats per port
   NSEQ: 3;      -- row numbers are kept modulo one more than the entries
   NTAGS: 1;     -- control-read tags
+  NCTL: 2;      -- control bursts outstanding on one tag
   STRAYS: 1;    -- stray beats the memory may send
 
 type
@@ -15,6 +16,7 @@ type
   ent_t: 0..NENT-1;
   seq_t: 0..NSEQ-1;
   tag_t: 0..NTAGS-1;
+  nctl_t: 0..NCTL;
   beats_t: 0..NBEATS;
   ids_t: 0..NIDS;
   credit_t: 0..NENT;
@@ -86,7 +88,7 @@ var
   alloc_ptr: ent_t;
   alloc_seq: seq_t;
   pend: array [port_t] of pend_r;
-  ctl_busy: array [tag_t] of boolean;
+  ctl_out: array [tag_t] of nctl_t;
 
   -- Messages between the issuer and the reorder buffer
   alloc_msg: alloc_r;
@@ -95,13 +97,13 @@ var
 
   -- Memory
   mem: array [port_t] of array [id_t] of mburst_r;
-  mem_ctl: array [tag_t] of boolean;
+  mem_ctl: array [tag_t] of nctl_t;
   strays: 0..STRAYS;
 
   -- Reorder buffer
   ents: array [ent_t] of ent_r;
   idt: array [port_t] of array [id_t] of idt_r;
-  ctl_live: array [tag_t] of boolean;
+  ctl_count: array [tag_t] of nctl_t;
   rel_ptr: ent_t;
   rel_seq: seq_t;
   tail: ent_t;
@@ -164,9 +166,9 @@ begin
     pend[p].valid := false;
   endfor;
   for t: tag_t do
-    ctl_busy[t] := false;
-    mem_ctl[t] := false;
-    ctl_live[t] := false;
+    ctl_out[t] := 0;
+    mem_ctl[t] := 0;
+    ctl_count[t] := 0;
   endfor;
   alloc_ptr := 0;
   alloc_seq := 0;
@@ -266,16 +268,16 @@ ruleset p: port_t; i: id_t do
   end;
 endruleset;
 
--- Control reads on port 0
+-- Control reads on port 0, several on one tag, returned in issue order
 ruleset t: tag_t do
   rule "requester drives a control read"
-    !ctl_busy[t]
+    ctl_out[t] < NCTL
   ==>
   begin
-    assert !mem_ctl[t] & !ctl_live[t] "control tag reissued";
-    ctl_busy[t] := true;
-    mem_ctl[t] := true;
-    ctl_live[t] := true;
+    assert mem_ctl[t] = ctl_out[t] & ctl_count[t] = ctl_out[t] "control bursts miscounted";
+    ctl_out[t] := ctl_out[t] + 1;
+    mem_ctl[t] := mem_ctl[t] + 1;
+    ctl_count[t] := ctl_count[t] + 1;
   end;
 endruleset;
 
@@ -314,13 +316,13 @@ endruleset;
 
 ruleset t: tag_t do
   rule "memory returns a control beat"
-    mem_ctl[t]
+    mem_ctl[t] > 0
   ==>
   begin
-    assert ctl_live[t] "control beat dropped as stray";
-    ctl_live[t] := false;
-    mem_ctl[t] := false;
-    ctl_busy[t] := false;
+    assert ctl_count[t] > 0 "control beat dropped as stray";
+    ctl_count[t] := ctl_count[t] - 1;
+    mem_ctl[t] := mem_ctl[t] - 1;
+    ctl_out[t] := ctl_out[t] - 1;
   end;
 endruleset;
 
@@ -337,11 +339,11 @@ endruleset;
 
 ruleset t: tag_t do
   rule "memory sends a stray control beat"
-    strays > 0 & !mem_ctl[t]
+    strays > 0 & mem_ctl[t] = 0
   ==>
   begin
     strays := strays - 1;
-    assert !ctl_live[t] "stray control beat accepted";
+    assert ctl_count[t] = 0 "stray control beat accepted";
   end;
 endruleset;
 

@@ -4,10 +4,11 @@ const
   NENT: 3;      -- row-table entries
   NSLOT: 2;     -- window slots
   NACC: 2;      -- accumulators
-  NBAGS: 3;     -- bags in the run, two features per sample
+  NBAGS: 3;     -- bags in the run, two features in sample 0 and one in sample 1
   NSAMP: 2;     -- samples in the run
   QD: 2;        -- row heads queued per slot
   SPACE: 2;     -- enabled cycles between pieces into one accumulator
+  DRAIN: 2;     -- enabled cycles from a mean piece to a weighted-sum admission
   NSEQ: 16;     -- row numbers are compared modulo this
   HALF: 8;
   MAXROWS: 2;   -- rows per bag
@@ -27,6 +28,7 @@ type
   qn_t: 0..QD;
   credit_t: 0..NENT;
   space_t: 0..SPACE-1;
+  drain_t: 0..DRAIN;
   mode_t: enum { M_MEAN, M_WSUM };
 
   bagp_r: record
@@ -86,9 +88,8 @@ var
 
   -- Pooling unit and scratchpad
   acc_owner: array [acc_t] of bagn_t;     -- ghost, NBAGS when idle
-  acc_free_in: array [acc_t] of boolean;  -- freed this cycle
   bag_released: array [bag_t] of boolean; -- every piece released
-  bag_written: array [bag_t] of boolean;  -- vector written, accumulators freed
+  bag_written: array [bag_t] of boolean;  -- vector written
   granted: samp_t;
   written: samp_t;
 
@@ -101,8 +102,11 @@ var
   row_sum: seq_t;
   alloc_row: seq_t;
   acc_busy: array [acc_t] of boolean;
+  acc_done: array [acc_t] of boolean;     -- freed by the last piece of its bag
   acc_mode: array [acc_t] of mode_t;
   space: array [acc_t] of space_t;
+  drain: drain_t;
+  closed: array [samp_t] of boolean;      -- last bag of the sample inserted
   fp: fetch_r;
   ent_done: array [ent_t] of boolean;
   ent_released: array [ent_t] of boolean;
@@ -140,12 +144,44 @@ end;
 
 function bag_last(b: bag_t): boolean;
 begin
-  return b % 2 = 1;
+  return b != 0;
 end;
 
 function bag_sample(b: bag_t): samp_t;
 begin
   return b / 2;
+end;
+
+-- Every bag of the sample of b but b itself has been written
+function others_written(b: bag_t): boolean;
+begin
+  for c: bag_t do
+    if c != b & bag_sample(c) = bag_sample(b) & !bag_written[c] then return false; endif;
+  endfor;
+  return true;
+end;
+
+-- The slot holds the last unfinished bag of a sample whose bags are all inserted
+function slot_final(s: slot_t): boolean;
+var b: bag_t;
+begin
+  b := slots[s].bag;
+  if !closed[bag_sample(b)] then return false; endif;
+  for t: slot_t do
+    if t != s & slots[t].valid & bag_sample(slots[t].bag) = bag_sample(b) then return false; endif;
+  endfor;
+  return true;
+end;
+
+-- The head piece of the slot completes its bag
+function slot_last_piece(s: slot_t): boolean;
+var b: bag_t;
+begin
+  b := slots[s].bag;
+  if slots[s].piece != bagp[b].chunks - 1 then return false; endif;
+  if bagp[b].rows = 0 then return true; endif;
+  if !slots[s].q[slots[s].qrd].valid then return false; endif;
+  return slots[s].q[slots[s].qrd].last;
 end;
 
 function queued(s: slot_t): qn_t;
@@ -165,6 +201,7 @@ var b: bag_t; h: q_t;
 begin
   if !en | !slots[s].valid | !slots[s].admitted then return false; endif;
   b := slots[s].bag;
+  if slot_last_piece(s) & slot_final(s) & written < bag_sample(b) then return false; endif;
   if bagp[b].rows = 0 then return true; endif;
   h := slots[s].qrd;
   return slots[s].q[h].valid & slots[s].q[h].arrived &
@@ -197,10 +234,14 @@ begin
   endfor;
   for a: acc_t do
     acc_owner[a] := NBAGS;
-    acc_free_in[a] := false;
+    acc_done[a] := false;
     acc_busy[a] := false;
     undefine acc_mode[a];
     space[a] := 0;
+  endfor;
+  drain := 0;
+  for m: samp_t do
+    closed[m] := false;
   endfor;
   for b: bag_t do
     bag_released[b] := false;
@@ -241,10 +282,11 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
     (!tok | (!tok_offer & tok_sent < NBAGS)) &
     (!grant | (granted < NSAMP & granted < written + 2)) &
     (wb = NBAGS | (bag_released[wb] & !bag_written[wb] & bag_sample(wb) < granted &
-                   (!bag_last(wb) | written = bag_sample(wb))))
+                   (!others_written(wb) | written = bag_sample(wb))))
   ==>
   var
     rel_go: boolean; rel_s: slot_t; rel_b: bag_t; rel_h: q_t; rel_lastp: boolean;
+    rel_final: boolean;
     rel_acc: acc_t; rel_ent: ent_t;
     adm_go: boolean; adm_b: bag_t; idle: 0..NACC; k: 0..NACC; mode_ok: boolean;
     fetch_go: boolean; fetch_s: slot_t; fent: ent_t;
@@ -255,6 +297,7 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
     old_ev: array [ent_t] of boolean;
     old_done: array [ent_t] of boolean;
     old_bagq: boolean;
+    old_acc_done: array [acc_t] of boolean;
     s: slot_t;
     e: ent_t;
   begin
@@ -263,6 +306,10 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
     old_ev := ev;
     old_done := ent_done;
     old_bagq := bagq_valid;
+    old_acc_done := acc_done;
+    for a: acc_t do
+      acc_done[a] := false;
+    endfor;
 
     -- Release selection, round robin
     rel_go := false;
@@ -274,6 +321,7 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
       endif;
       s := nslot(s);
     endfor;
+    rel_final := rel_go & slot_last_piece(rel_s) & slot_final(rel_s);
 
     -- Admission of the oldest waiting bag
     adm_go := false;
@@ -281,15 +329,16 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
       adm_b := slots[adm_ptr].bag;
       idle := 0;
       for a: acc_t do
-        if !acc_busy[a] then idle := idle + 1; endif;
+        if !acc_busy[a] | old_acc_done[a] then idle := idle + 1; endif;
       endfor;
-      mode_ok := true;
+      mode_ok := bagp[adm_b].mode != M_WSUM | drain = 0;
       for a: acc_t do
-        if acc_busy[a] & acc_mode[a] != bagp[adm_b].mode then mode_ok := false; endif;
+        if acc_busy[a] & !old_acc_done[a] & acc_mode[a] != bagp[adm_b].mode then
+          mode_ok := false;
+        endif;
       endfor;
       adm_go := bag_sample(adm_b) < granted & mode_ok &
-                (bagp[adm_b].rows = 0 | idle >= bagp[adm_b].chunks) &
-                (!bag_last(adm_b) | written >= bag_sample(adm_b));
+                (bagp[adm_b].rows = 0 | idle >= bagp[adm_b].chunks);
     endif;
 
     -- Fetch selection, round robin
@@ -343,6 +392,14 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
     if rel_go then
       rel_b := slots[rel_s].bag;
       rr := nslot(rel_s);
+      assert !rel_final | written >= bag_sample(rel_b) "sample completed before the earlier one was written";
+      assert bagp[rel_b].rows = 0 | bagp[rel_b].mode != M_WSUM | drain = 0
+             "weighted piece while the multiplier drains";
+      if bagp[rel_b].rows > 0 & bagp[rel_b].mode = M_MEAN then
+        drain := DRAIN;
+      elsif en & drain > 0 then
+        drain := drain - 1;
+      endif;
       if bagp[rel_b].rows = 0 then
         rel_lastp := slots[rel_s].piece = bagp[rel_b].chunks - 1;
         if rel_lastp then
@@ -363,6 +420,10 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
         assert !ent_released[rel_ent] "row released twice";
         assert acc_owner[rel_acc] = rel_b "piece into another bag's accumulator";
         space[rel_acc] := SPACE - 1;
+        if slots[rel_s].q[rel_h].last then
+          acc_done[rel_acc] := true;
+          acc_owner[rel_acc] := NBAGS;
+        endif;
         rel_lastp := slots[rel_s].piece = bagp[rel_b].chunks - 1;
         if rel_lastp then
           slots[rel_s].piece := 0;
@@ -382,10 +443,22 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
       endif;
     endif;
 
+    if !rel_go & en & drain > 0 then
+      drain := drain - 1;
+    endif;
+
     -- Count down the spacing in enabled cycles
     for a: acc_t do
       if en & space[a] > 0 & !(rel_go & bagp[rel_b].rows > 0 & a = rel_acc) then
         space[a] := space[a] - 1;
+      endif;
+    endfor;
+
+    -- Accumulators freed in the last cycle are idle from now on
+    for a: acc_t do
+      if old_acc_done[a] then
+        acc_busy[a] := false;
+        undefine acc_mode[a];
       endif;
     endfor;
 
@@ -442,6 +515,7 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
       slots[ins_ptr].valid := true;
       slots[ins_ptr].admitted := false;
       slots[ins_ptr].bag := bagq_bag;
+      closed[bag_sample(bagq_bag)] := bag_last(bagq_bag);
       slots[ins_ptr].fetch_row := row_sum;
       slots[ins_ptr].next_row := row_sum;
       assert row_sum = bagp[bagq_bag].first "bag first row wrong";
@@ -510,24 +584,9 @@ ruleset en: boolean; alloc: 0..2; done: 0..NENT; tok: boolean; grant: boolean; w
       tail := (tail + 1) % NENT;
     endif;
 
-    -- Accumulators freed by the pooling unit
-    for a: acc_t do
-      if acc_free_in[a] then
-        acc_busy[a] := false;
-        undefine acc_mode[a];
-        acc_free_in[a] := false;
-      endif;
-    endfor;
-
-    -- Pooling unit writes a bag, its accumulators are free next cycle
+    -- Pooling unit writes a bag
     if wb != NBAGS then
       bag_written[wb] := true;
-      for a: acc_t do
-        if acc_owner[a] = wb then
-          acc_free_in[a] := true;
-          acc_owner[a] := NBAGS;
-        endif;
-      endfor;
       while written < NSAMP & bag_written[2 * written] &
             (2 * written + 1 >= NBAGS | bag_written[2 * written + 1]) do
         written := written + 1;

@@ -29,6 +29,7 @@ rtl/fsh_idx_bag.sv
 rtl/fsh_idx_row.sv
 rtl/fsh_idx.sv
 rtl/fsh_issue.sv
+rtl/fsh_rob_bagq.sv
 rtl/fsh_rob_rport.sv
 rtl/fsh_rob_win.sv
 rtl/fsh_rob.sv

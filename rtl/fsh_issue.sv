@@ -297,7 +297,10 @@ module fsh_issue
     logic rowq_valid;
     logic rowq_pop;
     issue_row_t rowq_head;
+    // The row queue is paced by its ready alone
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [$clog2(ROW_QUEUE_DEPTH+1)-1:0] rowq_level;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic second_q;
     logic [IDS_PER_PORT-1:0] id_busy_q;
     logic [ID_INDEX_W-1:0] id_pick;
@@ -361,24 +364,20 @@ module fsh_issue
     if (p == 0) begin : g_ctl
       logic [CTL_PORTS-1:0] ctl_grant;
       logic [1:0] ctl_grant_index;
-      logic [1:0] class_req;
-      logic [1:0] class_grant;
-      logic class_index;
+      logic ctl_any;
+      logic ctl_turn_q;
       issue_ar_t ctl_ar;
 
-      // Share port 0 fairly between rows and control reads
-      assign class_req = {|ctl_valid, rowq_valid};
+      // Alternate port 0 between rows and control reads when both wait
+      assign ctl_any = |ctl_valid;
 
-      fsh_rr_arb #(
-          .N(2)
-      ) u_class_arb (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .req        (class_req),
-          .advance    (ar_load),
-          .grant      (class_grant),
-          .grant_index(class_index)
-      );
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ctl_turn_q <= 1'b0;
+        end else if (ar_load) begin
+          ctl_turn_q <= !ar_pick_ctl;
+        end
+      end
 
       fsh_rr_arb #(
           .N(CTL_PORTS)
@@ -399,8 +398,8 @@ module fsh_issue
         ctl_ar.burst.id = {ctl_grant_index, ctl_req[ctl_grant_index].tag};
       end
 
-      assign ar_pick_ctl = class_grant[1];
-      assign ar_in_valid = |class_req;
+      assign ar_pick_ctl = ctl_any && (!rowq_valid || ctl_turn_q);
+      assign ar_in_valid = ctl_any || rowq_valid;
       assign ar_in = ar_pick_ctl ? ctl_ar : row_ar;
       assign ctl_take = (ar_load && ar_pick_ctl) ? ctl_grant : '0;
     end else begin : g_rows

@@ -3,15 +3,14 @@
 module fsh_pool
   import fsh_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  deq_pool_valid,
-    input  dpiece_t               deq_pool_piece,
-    output logic                  pool_pipe_en,
-    output logic    [NUM_ACC-1:0] pool_rob_acc_free,
-    output logic                  pool_spad_valid,
-    input  logic                  spad_pool_ready,
-    output pvec_t                 pool_spad_vec
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    deq_pool_valid,
+    input  dpiece_t deq_pool_piece,
+    output logic    pool_pipe_en,
+    output logic    pool_spad_valid,
+    input  logic    spad_pool_ready,
+    output pvec_t   pool_spad_vec
 );
 
   localparam int LANES = POOL_LANES;
@@ -21,23 +20,13 @@ module fsh_pool
   localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
 
   typedef logic [LANES-1:0][31:0] lanes_t;
-
-  typedef struct packed {
-    logic [JOB_W-1:0]    job;
-    logic [SERIAL_W-1:0] serial;
-    logic [FEAT_W-1:0]   feature;
-  } bag_tag_t;
+  typedef logic [LANES-1:0][15:0] bf16_lanes_t;
 
   // Keep the first error code of a chunk, lowest code first
   function automatic err_e err_first(err_e held, err_e incoming);
     if (held == ERR_NONE) return incoming;
     if (incoming == ERR_NONE) return held;
     return (incoming < held) ? incoming : held;
-  endfunction
-
-  function automatic bag_tag_t bag_tag(logic [JOB_W-1:0] job, logic [SERIAL_W-1:0] serial,
-                                       logic [FEAT_W-1:0] feature);
-    return '{job: job, serial: serial, feature: feature};
   endfunction
 
   // Hold the whole pipeline while a chunk waits at the output register. The
@@ -51,18 +40,16 @@ module fsh_pool
   // Accumulators
 
   lanes_t acc_q[NUM_ACC];
-  logic [NUM_ACC-1:0] acc_open_q;
   logic [NUM_ACC-1:0] acc_poison_q;
   logic [NUM_ACC-1:0] acc_half_q;
   err_e acc_err_q[NUM_ACC];
-  bag_tag_t acc_tag_q[NUM_ACC];
-  logic [NUM_ACC-1:0] acc_free_d;
 
   // Form the weighted term or delay the plain one
 
   lanes_t in_data;
-  logic read_mean;
-  pctl_t read_ctl_q;
+  logic capture_mean;
+  pctl_t capture_ctl_q;
+  lanes_t capture_data_q;
   lanes_t mul_a;
   logic [31:0] mul_b;
   lanes_t product;
@@ -70,10 +57,10 @@ module fsh_pool
 
   assign in_data = deq_pool_piece.data;
 
-  // The mean multiply borrows the weight multiplier. The reorder buffer never
-  // has mean and weighted bags open together, so the two never meet here.
-  assign mul_a   = read_mean ? acc_q[read_ctl_q.acc] : in_data;
-  assign mul_b   = read_mean ? read_ctl_q.recip : deq_pool_piece.ctl.weight;
+  // The mean multiply borrows the weight multiplier. The reorder buffer keeps
+  // weighted pieces out of the one input slot that a mean chunk takes.
+  assign mul_a   = capture_mean ? capture_data_q : in_data;
+  assign mul_b   = capture_mean ? capture_ctl_q.recip : deq_pool_piece.ctl.weight;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_mul
     fsh_fp32_mul u_mul (
@@ -178,6 +165,7 @@ module fsh_pool
   logic exit_poison;
   err_e exit_err;
   pctl_t finish_ctl;
+  lanes_t finish_data;
 
   // An FP32 chunk is complete when the second of its two last-row halves leaves
   assign exit_chunk_mask = pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, 1'b0, 1'b0);
@@ -196,62 +184,96 @@ module fsh_pool
     finish_ctl.err = exit_err;
   end
 
-  // Track the bag of every accumulator
+  // Take the leaving lanes from the adder and the rest from the accumulator.
+  // The next bag may write this accumulator from the following cycle on.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_finish
+    assign finish_data[lane] = exit_mask[lane] ? loop_sum[lane] : acc_q[exit_ctl.acc][lane];
+  end
 
+  // Track the chunk state of every accumulator
+
+  // The state is cleared as the chunk finishes, because the next bag's pieces
+  // leave the loop only after the last piece of the previous one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_open_q   <= '0;
       acc_poison_q <= '0;
       acc_half_q   <= '0;
       for (int a = 0; a < NUM_ACC; a++) begin
         acc_err_q[a] <= ERR_NONE;
-        acc_tag_q[a] <= '0;
       end
-    end else begin
+    end else if (en && exit_write) begin
       for (int a = 0; a < NUM_ACC; a++) begin
-        if (acc_free_d[a]) begin
-          acc_open_q[a] <= 1'b0;
-          acc_poison_q[a] <= 1'b0;
-          acc_half_q[a] <= 1'b0;
-          acc_err_q[a] <= ERR_NONE;
-        end else if (en && exit_write && exit_ctl.acc == ACC_W'(a)) begin
-          acc_open_q[a] <= 1'b1;
-          acc_tag_q[a] <= bag_tag(exit_ctl.meta.job, exit_ctl.meta.serial, exit_ctl.feature);
-          acc_poison_q[a] <= acc_poison_q[a] || exit_ctl.poison;
-          acc_err_q[a] <= err_first(acc_err_q[a], exit_ctl.err);
-          if (exit_ctl.last_row && exit_two_halves) acc_half_q[a] <= !acc_half_q[a];
+        if (exit_ctl.acc == ACC_W'(a)) begin
+          if (exit_finish) begin
+            acc_poison_q[a] <= 1'b0;
+            acc_half_q[a] <= 1'b0;
+            acc_err_q[a] <= ERR_NONE;
+          end else begin
+            acc_poison_q[a] <= acc_poison_q[a] || exit_ctl.poison;
+            acc_err_q[a] <= err_first(acc_err_q[a], exit_ctl.err);
+            if (exit_ctl.last_row) acc_half_q[a] <= 1'b1;
+          end
         end
       end
     end
   end
 
-  // Read the finished chunk for the mean multiply
+  // Capture the finished chunk
 
-  logic read_valid_q;
+  logic capture_valid_q;
   logic [TAIL-1:0] tail_valid_q;
   pctl_t tail_ctl_q[TAIL];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
+      capture_valid_q <= 1'b0;
       tail_valid_q <= '0;
     end else if (en) begin
-      read_valid_q <= exit_finish;
-      tail_valid_q <= {tail_valid_q[TAIL-2:0], read_valid_q};
+      capture_valid_q <= exit_finish;
+      tail_valid_q <= {tail_valid_q[TAIL-2:0], capture_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      read_ctl_q <= finish_ctl;
-      tail_ctl_q[0] <= read_ctl_q;
+      capture_ctl_q <= finish_ctl;
+      tail_ctl_q[0] <= capture_ctl_q;
       for (int i = 1; i < TAIL; i++) begin
         tail_ctl_q[i] <= tail_ctl_q[i-1];
       end
     end
   end
 
-  assign read_mean = read_valid_q && read_ctl_q.mode == MODE_MEAN && !read_ctl_q.empty;
+  always_ff @(posedge clk) begin
+    if (en && exit_finish) begin
+      capture_data_q <= finish_data;
+    end
+  end
+
+  assign capture_mean = capture_valid_q && capture_ctl_q.mode == MODE_MEAN && !capture_ctl_q.empty;
+
+  // Hold a plain chunk beside the multiplier
+
+  // Round before the hold, which halves its flops. A mean chunk takes the
+  // product instead, so its rounded copy is never used.
+  bf16_lanes_t capture_rounded;
+  bf16_lanes_t hold_q[TAIL];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_hold
+    fsh_fp32_to_bf16 u_round (
+        .fp32(capture_data_q[lane]),
+        .bf16(capture_rounded[lane])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      hold_q[0] <= capture_rounded;
+      for (int i = 1; i < TAIL; i++) begin
+        hold_q[i] <= hold_q[i-1];
+      end
+    end
+  end
 
   // Round and register the chunk
 
@@ -269,15 +291,15 @@ module fsh_pool
 
   // Lanes above D are written as +0.0 whatever the bag
   for (genvar lane = 0; lane < LANES; lane++) begin : g_out
-    logic [31:0] result;
+    logic [15:0] mean_rounded;
     logic [15:0] rounded;
 
-    assign result = final_mean ? product[lane] : acc_q[final_ctl.acc][lane];
-
     fsh_fp32_to_bf16 u_round (
-        .fp32(result),
-        .bf16(rounded)
+        .fp32(product[lane]),
+        .bf16(mean_rounded)
     );
+
+    assign rounded = final_mean ? mean_rounded : hold_q[TAIL-1][lane];
 
     always_comb begin
       if (!final_mask[lane] || (final_ctl.empty && !final_ctl.poison)) begin
@@ -300,8 +322,6 @@ module fsh_pool
     final_vec.data = final_data;
   end
 
-  logic out_empty_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_spad_valid <= 1'b0;
@@ -313,32 +333,6 @@ module fsh_pool
   always_ff @(posedge clk) begin
     if (en) begin
       pool_spad_vec <= final_vec;
-      out_empty_q   <= final_ctl.empty;
-    end
-  end
-
-  // Free the accumulators of a bag once its last chunk is taken
-
-  logic out_accept;
-  bag_tag_t out_tag;
-
-  assign out_accept = pool_spad_valid && spad_pool_ready;
-  assign out_tag = bag_tag(
-      pool_spad_vec.meta.job, pool_spad_vec.meta.serial, pool_spad_vec.feature
-  );
-
-  always_comb begin
-    for (int a = 0; a < NUM_ACC; a++) begin
-      acc_free_d[a] = out_accept && pool_spad_vec.last_chunk && !out_empty_q &&
-                      acc_open_q[a] && acc_tag_q[a] == out_tag;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_rob_acc_free <= '0;
-    end else begin
-      pool_rob_acc_free <= acc_free_d;
     end
   end
 

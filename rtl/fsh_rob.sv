@@ -27,10 +27,9 @@ module fsh_rob
     input  bag_t idx_rob_bag,
 
     // Release to the dequantizer
-    output logic               rob_deq_valid,
-    output rel_t               rob_deq_piece,
-    input  logic               pool_pipe_en,
-    input  logic [NUM_ACC-1:0] pool_rob_acc_free,
+    output logic rob_deq_valid,
+    output rel_t rob_deq_piece,
+    input  logic pool_pipe_en,
 
     // Scratchpad sample counts
     input logic [SERIAL_W-1:0] spad_rob_granted,
@@ -53,8 +52,10 @@ module fsh_rob
   // Read data ready in every cycle out of reset
   assign m_axi_rd_rready = {NUM_RD_PORTS{rst_n}};
 
-  // Read data ports
+  // Read data ports, of which only port 0 carries control reads
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_RD_PORTS-1:0] port_ctl_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   cresp_t port_ctl_resp[NUM_RD_PORTS];
   logic [NUM_RD_PORTS-1:0] port_stray;
   logic [NUM_RD_PORTS-1:0] beat_valid;
@@ -209,7 +210,6 @@ module fsh_rob
       .done_entry  (done_entry_q),
       .done_err    (done_err_q),
       .pool_pipe_en(pool_pipe_en),
-      .acc_free    (pool_rob_acc_free),
       .granted     (spad_rob_granted),
       .written     (spad_rob_written),
       .sel_valid   (sel_valid),

@@ -13,7 +13,10 @@ module fsh_rob_rport
     input logic                  rvalid,
     input logic [  AXI_ID_W-1:0] rid,
     input logic [AXI_DATA_W-1:0] rdata,
+    // Bit 0 of RRESP only tells EXOKAY from OKAY
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [           1:0] rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                  rlast,
 
     // ID-table writes and frees
@@ -49,7 +52,7 @@ module fsh_rob_rport
   logic                  r1_valid_q;
   logic [  AXI_ID_W-1:0] r1_id_q;
   logic [AXI_DATA_W-1:0] r1_data_q;
-  logic [           1:0] r1_resp_q;
+  logic                  r1_err_q;
   logic                  r1_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,7 +67,7 @@ module fsh_rob_rport
     if (rvalid) begin
       r1_id_q   <= rid;
       r1_data_q <= rdata;
-      r1_resp_q <= rresp;
+      r1_err_q  <= rresp[1];
       r1_last_q <= rlast;
     end
   end
@@ -76,7 +79,6 @@ module fsh_rob_rport
   logic [IDS_PER_PORT-1:0] id_sb_en_q;
   logic [ROW_BEATS_W-1:0] id_sb_count_q[IDS_PER_PORT];
   logic [2:0] id_sb_word_q[IDS_PER_PORT];
-  logic [CTL_IDS-1:0] ctl_live_q;
 
   logic r1_ctl;
   logic [RD_ID_W-1:0] r1_row_id;
@@ -105,8 +107,37 @@ module fsh_rob_rport
     end
   end
 
-  if (PORT == 0) begin : g_ctl_hit
-    assign r1_ctl_hit = r1_valid_q && r1_ctl && ctl_live_q[r1_row_id];
+  // Count the control bursts outstanding on every control ID. Bursts on one ID
+  // return in issue order, so only the count is needed to tell a stray beat.
+  if (PORT == 0) begin : g_ctl
+    logic [ROB_CTL_BURSTS_W-1:0] ctl_bursts_q[CTL_IDS];
+    logic [CTL_IDS-1:0] ctl_issued;
+    logic [CTL_IDS-1:0] ctl_ended;
+
+    assign r1_ctl_hit = r1_valid_q && r1_ctl && (ctl_bursts_q[r1_row_id] != '0);
+
+    always_comb begin
+      for (int i = 0; i < CTL_IDS; i++) begin
+        ctl_issued[i] = burst_valid && burst.ctl && (burst.id == RD_ID_W'(i));
+        ctl_ended[i]  = r1_ctl_hit && r1_last_q && (r1_row_id == RD_ID_W'(i));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < CTL_IDS; i++) begin
+          ctl_bursts_q[i] <= '0;
+        end
+      end else begin
+        for (int i = 0; i < CTL_IDS; i++) begin
+          if (ctl_issued[i] && !ctl_ended[i]) begin
+            ctl_bursts_q[i] <= ctl_bursts_q[i] + ROB_CTL_BURSTS_W'(1);
+          end else if (!ctl_issued[i] && ctl_ended[i]) begin
+            ctl_bursts_q[i] <= ctl_bursts_q[i] - ROB_CTL_BURSTS_W'(1);
+          end
+        end
+      end
+    end
   end else begin : g_no_ctl
     assign r1_ctl_hit = 1'b0;
   end
@@ -115,7 +146,6 @@ module fsh_rob_rport
     if (!rst_n) begin
       id_live_q  <= '0;
       id_sb_en_q <= '0;
-      ctl_live_q <= '0;
     end else begin
       for (int i = 0; i < IDS_PER_PORT; i++) begin
         if (burst_valid && !burst.ctl && (burst.id == RD_ID_W'(i))) begin
@@ -128,13 +158,6 @@ module fsh_rob_rport
           if (r1_sb) begin
             id_sb_en_q[i] <= 1'b0;
           end
-        end
-      end
-      for (int i = 0; i < CTL_IDS; i++) begin
-        if (burst_valid && burst.ctl && (burst.id == RD_ID_W'(i))) begin
-          ctl_live_q[i] <= 1'b1;
-        end else if (r1_ctl_hit && r1_last_q && (r1_row_id == RD_ID_W'(i))) begin
-          ctl_live_q[i] <= 1'b0;
         end
       end
     end
@@ -197,7 +220,7 @@ module fsh_rob_rport
           requester: r1_id_q[CTRL_REQ_W+CTRL_TAG_W-1:CTRL_TAG_W],
           tag: r1_id_q[CTRL_TAG_W-1:0],
           data: r1_data_q,
-          err: r1_resp_q[1],
+          err: r1_err_q,
           last: r1_last_q
       };
     end
@@ -230,7 +253,7 @@ module fsh_rob_rport
       r2_entry_q   <= r1_entry;
       r2_beat_q    <= r1_beat;
       r2_data_q    <= r1_data_q;
-      r2_err_q     <= r1_resp_q[1];
+      r2_err_q     <= r1_err_q;
       r2_last_q    <= r1_last_q;
       r2_sb_q      <= r1_sb;
       r2_sb_word_q <= id_sb_word_q[r1_row_id];

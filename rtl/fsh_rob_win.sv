@@ -13,9 +13,11 @@ module fsh_rob_win
     output logic bag_ready,
     input  bag_t bag,
 
-    // Row-table allocations
+    // Row-table allocations, all fields but the burst count
     input logic       alloc_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input rob_alloc_t alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Arrival lookup and row completions
     output logic [ ROB_ENTRY_W-1:0]                  look_entry,
@@ -27,7 +29,6 @@ module fsh_rob_win
 
     // Pooling unit and scratchpad
     input logic                pool_pipe_en,
-    input logic [ NUM_ACC-1:0] acc_free,
     input logic [SERIAL_W-1:0] granted,
     input logic [SERIAL_W-1:0] written,
 
@@ -47,7 +48,10 @@ module fsh_rob_win
   localparam int GRAN_OFF_W = REL_GRAN_W + ROW_BEATS_W;
   localparam int SPACE_W = $clog2(FP_ADD_STAGES);
   localparam logic [SPACE_W-1:0] SPACE_SET = SPACE_W'(FP_ADD_STAGES - 1);
+  localparam int DRAIN_W = $clog2(ROB_MULT_DRAIN + 1);
+  localparam logic [DRAIN_W-1:0] DRAIN_SET = DRAIN_W'(ROB_MULT_DRAIN);
   localparam logic [SERIAL_W-1:0] SERIAL_AHEAD = SERIAL_W'(4);
+  localparam int SERIALS = 1 << SERIAL_W;
 
   // Row fields written at allocation
   typedef struct packed {
@@ -66,9 +70,19 @@ module fsh_rob_win
     logic [ROB_ENTRY_W-1:0] entry;
     logic                   first;
     logic                   last;
-    logic                   arrived;
     logic                   rd_err;
   } row_head_t;
+
+  // Bag held in a slot
+  typedef struct packed {
+    smeta_t            meta;
+    logic [FEAT_W-1:0] feature;
+    fmt_e              fmt;
+    mode_e             mode;
+    logic [31:0]       recip;
+    logic              poison;
+    err_e              err;
+  } slot_bag_t;
 
   // Lower nonzero error code
   function automatic err_e err_merge(err_e a, err_e b);
@@ -85,21 +99,16 @@ module fsh_rob_win
   logic bagq_valid;
   logic bagq_pop;
   bag_t bagq_bag;
-  logic [$clog2(ROB_BAG_QUEUE+1)-1:0] bagq_level;
 
-  fsh_fifo #(
-      .WIDTH($bits(bag_t)),
-      .DEPTH(ROB_BAG_QUEUE)
-  ) u_bag_queue (
+  fsh_rob_bagq u_bag_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(bag_valid),
       .push_ready(bag_ready),
-      .push_data (bag),
+      .push_bag  (bag),
       .pop_valid (bagq_valid),
       .pop_ready (bagq_pop),
-      .pop_data  (bagq_bag),
-      .level     (bagq_level)
+      .pop_bag   (bagq_bag)
   );
 
   // Row table
@@ -148,7 +157,7 @@ module fsh_rob_win
   logic [ROB_SLOTS-1:0] slot_empty_q;
   logic [ROB_SLOTS-1:0] slot_alloc_ok_q;
   logic [ROB_SLOTS-1:0] slot_fetch_first_q;
-  bag_t slot_bag_q[ROB_SLOTS];
+  slot_bag_t slot_bag_q[ROB_SLOTS];
   logic [CHUNKS_W-1:0] slot_chunks_q[ROB_SLOTS];
   logic [PIECES_W-1:0] slot_pieces_q[ROB_SLOTS];
   logic [NUM_ACC-1:0][ACC_W-1:0] slot_acc_q[ROB_SLOTS];
@@ -157,18 +166,22 @@ module fsh_rob_win
   logic [ROB_PIECE_W-1:0] slot_piece_q[ROB_SLOTS];
   row_head_t slot_row_q[ROB_SLOTS][ROWS_QUEUED];
   logic [ROWS_QUEUED-1:0] slot_row_valid_q[ROB_SLOTS];
+  logic [ROWS_QUEUED-1:0] slot_row_arrived_q[ROB_SLOTS];
   logic [ROB_SLOTS-1:0] slot_row_rd_q;
   logic [ROB_SLOTS-1:0] slot_row_wr_q;
   logic [ROB_SLOT_W-1:0] ins_ptr_q;
   logic [ROB_SLOT_W-1:0] adm_ptr_q;
   logic [ROW_SEQ_W-1:0] row_sum_q;
   logic [SERIAL_W-1:0] next_serial_q;
+  logic [SERIALS-1:0] serial_closed_q;
 
   // Accumulator state
   logic [NUM_ACC-1:0] acc_busy_q;
+  logic [NUM_ACC-1:0] acc_done_q;
   logic [NUM_ACC-1:0] acc_mean_q;
   logic [NUM_ACC-1:0] acc_wsum_q;
   logic [NUM_ACC-1:0][1:0][SPACE_W-1:0] space_q;
+  logic [DRAIN_W-1:0] mean_drain_q;
 
   // Fetch pipeline
   logic fp_valid_q;
@@ -194,15 +207,17 @@ module fsh_rob_win
   // Insertion in bag order
   logic slot_insert;
   logic bagq_feature0;
+  logic bagq_last;
   logic [SERIAL_W-1:0] bagq_serial;
   logic bagq_fp32;
   logic [CHUNKS_W-1:0] bagq_chunks;
   logic [PIECES_W-1:0] bagq_pieces;
-  bag_t bagq_slot_bag;
+  slot_bag_t bagq_slot_bag;
 
   assign slot_insert = bagq_valid && !slot_valid_q[ins_ptr_q];
   assign bagq_pop = slot_insert;
   assign bagq_feature0 = (bagq_bag.feature == '0);
+  assign bagq_last = (bagq_bag.feature == bagq_bag.meta.last_feature);
   assign bagq_serial = bagq_feature0 ? next_serial_q : next_serial_q - SERIAL_W'(1);
   assign bagq_fp32 = (bagq_bag.fmt == FMT_FP32);
   assign bagq_chunks = CHUNKS_W'(pool_chunks(bagq_bag.meta.dim));
@@ -210,20 +225,26 @@ module fsh_rob_win
                                  : PIECES_W'(bagq_chunks);
 
   always_comb begin
-    bagq_slot_bag             = bagq_bag;
+    bagq_slot_bag = '{
+        meta: bagq_bag.meta,
+        feature: bagq_bag.feature,
+        fmt: bagq_bag.fmt,
+        mode: bagq_bag.mode,
+        recip: bagq_bag.recip,
+        poison: bagq_bag.poison,
+        err: bagq_bag.err
+    };
     bagq_slot_bag.meta.serial = bagq_serial;
   end
 
   // Admission in bag order
-  bag_t adm_bag;
+  logic [SERIAL_W-1:0] adm_serial;
+  mode_e adm_mode;
   logic adm_cand;
   logic adm_empty;
   logic [CHUNKS_W-1:0] adm_chunks;
   logic [SERIAL_W-1:0] adm_granted_ahead;
-  logic [SERIAL_W-1:0] adm_written_ahead;
   logic adm_owns_slot;
-  logic adm_last_bag;
-  logic adm_written_ok;
   logic [NUM_ACC-1:0] acc_held;
   logic [NUM_ACC-1:0] acc_idle;
   logic [CHUNKS_W-1:0] acc_idle_count;
@@ -233,20 +254,18 @@ module fsh_rob_win
   logic adm_mult_ok;
   logic adm_go;
 
-  assign adm_bag = slot_bag_q[adm_ptr_q];
+  assign adm_serial = slot_bag_q[adm_ptr_q].meta.serial;
+  assign adm_mode = slot_bag_q[adm_ptr_q].mode;
   assign adm_cand = slot_valid_q[adm_ptr_q] && !slot_admitted_q[adm_ptr_q];
   assign adm_empty = slot_empty_q[adm_ptr_q];
   assign adm_chunks = slot_chunks_q[adm_ptr_q];
 
   // Serials compare modulo, a few samples apart
-  assign adm_granted_ahead = granted - adm_bag.meta.serial;
-  assign adm_written_ahead = written - adm_bag.meta.serial;
+  assign adm_granted_ahead = granted - adm_serial;
   assign adm_owns_slot = (adm_granted_ahead != '0) && (adm_granted_ahead <= SERIAL_AHEAD);
-  assign adm_last_bag = (adm_bag.feature == adm_bag.meta.last_feature);
-  assign adm_written_ok = adm_written_ahead < SERIAL_AHEAD;
 
   // Lowest idle accumulators, one per chunk, counting those freed this cycle
-  assign acc_held = acc_busy_q & ~acc_free;
+  assign acc_held = acc_busy_q & ~acc_done_q;
   assign acc_idle = ~acc_held;
 
   always_comb begin
@@ -265,14 +284,18 @@ module fsh_rob_win
   end
 
   assign adm_acc_ok = adm_empty || (acc_idle_count >= adm_chunks);
-  assign adm_mult_ok = !((adm_bag.mode == MODE_MEAN) && |(acc_held & acc_wsum_q)) &&
-                       !((adm_bag.mode == MODE_WSUM) && |(acc_held & acc_mean_q));
-  assign adm_go = adm_cand && adm_owns_slot && adm_acc_ok && adm_mult_ok &&
-                  (!adm_last_bag || adm_written_ok);
+
+  // A weighted bag also waits until the mean multiply of the chunks released
+  // before it has left the pooling unit, because both use the weight multiplier.
+  assign adm_mult_ok = !((adm_mode == MODE_MEAN) && |(acc_held & acc_wsum_q)) &&
+                       !((adm_mode == MODE_WSUM) && (|(acc_held & acc_mean_q) ||
+                                                     (mean_drain_q != '0)));
+  assign adm_go = adm_cand && adm_owns_slot && adm_acc_ok && adm_mult_ok;
 
   // Head piece of every slot
   row_head_t [ROB_SLOTS-1:0] head_row;
   logic [ROB_SLOTS-1:0] head_valid;
+  logic [ROB_SLOTS-1:0] head_arrived;
   logic [ROB_SLOTS-1:0][CHUNK_W-1:0] head_chunk;
   logic [ROB_SLOTS-1:0] head_half;
   logic [ROB_SLOTS-1:0][ACC_W-1:0] head_acc;
@@ -281,6 +304,8 @@ module fsh_rob_win
   logic [ROB_SLOTS-1:0][ROW_BEATS_W-1:0] head_beats_left;
   logic [ROB_SLOTS-1:0] head_spaced;
   logic [ROB_SLOTS-1:0] head_bad;
+  logic [ROB_SLOTS-1:0] head_final;
+  logic [ROB_SLOTS-1:0] head_held;
   logic [ROB_SLOTS-1:0] rel_req;
 
   always_comb begin
@@ -288,11 +313,15 @@ module fsh_rob_win
       logic fp32;
       logic [ROB_PIECE_W-1:0] piece;
       logic [ROB_PIECE_W-1:0] piece_last;
+      logic [SERIAL_W-1:0] serial;
+      logic [SERIAL_W-1:0] written_ahead;
+      logic alone;
 
       fp32 = (slot_bag_q[s].fmt == FMT_FP32);
       piece = slot_piece_q[s];
       head_row[s] = slot_row_q[s][slot_row_rd_q[s]];
       head_valid[s] = slot_row_valid_q[s][slot_row_rd_q[s]];
+      head_arrived[s] = slot_row_arrived_q[s][slot_row_rd_q[s]];
       head_chunk[s] = (fp32 && !slot_empty_q[s]) ? CHUNK_W'(piece >> 1) : CHUNK_W'(piece);
       head_half[s] = fp32 && !slot_empty_q[s] && piece[0];
       head_acc[s] = slot_acc_q[s][head_chunk[s]];
@@ -315,9 +344,24 @@ module fsh_rob_win
         head_spaced[s] = (space_q[head_acc[s]][0] == '0) && (space_q[head_acc[s]][1] == '0);
       end
 
-      rel_req[s] = pool_pipe_en && slot_valid_q[s] && slot_admitted_q[s] &&
+      // Hold the piece that completes a sample until every earlier sample is
+      // written, so that its write cannot wait at the scratchpad start gate in
+      // front of vectors that an earlier sample still needs.
+      serial = slot_bag_q[s].meta.serial;
+      written_ahead = written - serial;
+      alone = 1'b1;
+      for (int t = 0; t < ROB_SLOTS; t++) begin
+        if ((t != s) && slot_valid_q[t] && (slot_bag_q[t].meta.serial == serial)) begin
+          alone = 1'b0;
+        end
+      end
+      head_final[s] = head_last_piece[s] && (slot_empty_q[s] || head_row[s].last) &&
+                      serial_closed_q[serial] && alone;
+      head_held[s] = head_final[s] && (written_ahead >= SERIAL_AHEAD);
+
+      rel_req[s] = pool_pipe_en && slot_valid_q[s] && slot_admitted_q[s] && !head_held[s] &&
                    (slot_empty_q[s] ||
-                    (head_valid[s] && head_row[s].arrived && head_spaced[s]));
+                    (head_valid[s] && head_arrived[s] && head_spaced[s]));
     end
   end
 
@@ -344,13 +388,25 @@ module fsh_rob_win
   logic rel_row_done;
   logic rel_bag_done;
   row_head_t rel_row;
-  bag_t rel_bag;
+  slot_bag_t rel_bag;
 
   assign rel_bag = slot_bag_q[rel_slot];
   assign rel_row = head_row[rel_slot];
   assign rel_empty = slot_empty_q[rel_slot];
   assign rel_row_done = rel_go && head_last_piece[rel_slot] && !rel_empty;
   assign rel_bag_done = rel_go && head_last_piece[rel_slot] && (rel_empty || rel_row.last);
+
+  // Free an accumulator after the last piece of the bag into it. The next bag
+  // loads it with its first row, and the spacing counters still apply.
+  logic [NUM_ACC-1:0] acc_done;
+
+  always_comb begin
+    acc_done = '0;
+    if (rel_go && !rel_empty && rel_row.last &&
+        ((rel_bag.fmt != FMT_FP32) || head_half[rel_slot] || head_last_piece[rel_slot])) begin
+      acc_done[head_acc[rel_slot]] = 1'b1;
+    end
+  end
 
   always_comb begin
     logic [ROW_BEATS_W-1:0] beats_left;
@@ -474,10 +530,13 @@ module fsh_rob_win
       adm_ptr_q          <= '0;
       row_sum_q          <= '0;
       next_serial_q      <= '0;
+      serial_closed_q    <= '0;
       acc_busy_q         <= '0;
+      acc_done_q         <= '0;
       acc_mean_q         <= '0;
       acc_wsum_q         <= '0;
       space_q            <= '0;
+      mean_drain_q       <= '0;
       for (int s = 0; s < ROB_SLOTS; s++) begin
         slot_row_valid_q[s]  <= '0;
         slot_piece_q[s]      <= '0;
@@ -499,19 +558,20 @@ module fsh_rob_win
         if (bagq_feature0) begin
           next_serial_q <= next_serial_q + SERIAL_W'(1);
         end
+        serial_closed_q[bagq_serial] <= bagq_last;
       end
 
       // Admit
-      acc_busy_q <= acc_busy_q & ~acc_free;
+      acc_busy_q <= acc_busy_q & ~acc_done_q;
       if (adm_go) begin
         slot_admitted_q[adm_ptr_q] <= 1'b1;
         adm_ptr_q <= adm_ptr_q + ROB_SLOT_W'(1);
         if (!adm_empty) begin
-          acc_busy_q <= (acc_busy_q & ~acc_free) | acc_pick_mask;
+          acc_busy_q <= (acc_busy_q & ~acc_done_q) | acc_pick_mask;
           for (int i = 0; i < NUM_ACC; i++) begin
             if (acc_pick_mask[i]) begin
-              acc_mean_q[i] <= (adm_bag.mode == MODE_MEAN);
-              acc_wsum_q[i] <= (adm_bag.mode == MODE_WSUM);
+              acc_mean_q[i] <= (adm_mode == MODE_MEAN);
+              acc_wsum_q[i] <= (adm_mode == MODE_WSUM);
             end
           end
         end
@@ -521,15 +581,15 @@ module fsh_rob_win
       for (int s = 0; s < ROB_SLOTS; s++) begin
         if (slot_insert && (ins_ptr_q == ROB_SLOT_W'(s))) begin
           slot_alloc_ok_q[s] <= 1'b0;
-        end else if (fetch_go && (fetch_slot == ROB_SLOT_W'(s))) begin
+        end else if (fetch_grant[s]) begin
           slot_alloc_ok_q[s] <= slot_alloc_ok1[s];
         end else begin
           slot_alloc_ok_q[s] <= slot_alloc_ok0[s];
         end
-      end
-      if (fetch_go) begin
-        slot_fetch_first_q[fetch_slot] <= 1'b0;
-        slot_fetch_left_q[fetch_slot]  <= slot_fetch_left_q[fetch_slot] - BAG_LEN_W'(1);
+        if (fetch_grant[s]) begin
+          slot_fetch_first_q[s] <= 1'b0;
+          slot_fetch_left_q[s]  <= slot_fetch_left_q[s] - BAG_LEN_W'(1);
+        end
       end
       if (fp_valid_q) begin
         slot_row_valid_q[fp_slot_q][slot_row_wr_q[fp_slot_q]] <= 1'b1;
@@ -537,20 +597,30 @@ module fsh_rob_win
       end
 
       // Release
-      if (rel_go) begin
-        if (head_last_piece[rel_slot]) begin
-          slot_piece_q[rel_slot] <= '0;
-        end else begin
-          slot_piece_q[rel_slot] <= slot_piece_q[rel_slot] + ROB_PIECE_W'(1);
+      for (int s = 0; s < ROB_SLOTS; s++) begin
+        if (rel_grant[s]) begin
+          if (head_last_piece[s]) begin
+            slot_piece_q[s] <= '0;
+          end else begin
+            slot_piece_q[s] <= slot_piece_q[s] + ROB_PIECE_W'(1);
+          end
+          if (rel_row_done) begin
+            slot_row_valid_q[s][slot_row_rd_q[s]] <= 1'b0;
+            slot_row_rd_q[s] <= ~slot_row_rd_q[s];
+          end
+          if (rel_bag_done) begin
+            slot_valid_q[s]    <= 1'b0;
+            slot_admitted_q[s] <= 1'b0;
+          end
         end
       end
-      if (rel_row_done) begin
-        slot_row_valid_q[rel_slot][slot_row_rd_q[rel_slot]] <= 1'b0;
-        slot_row_rd_q[rel_slot] <= ~slot_row_rd_q[rel_slot];
-      end
-      if (rel_bag_done) begin
-        slot_valid_q[rel_slot]    <= 1'b0;
-        slot_admitted_q[rel_slot] <= 1'b0;
+      acc_done_q <= acc_done;
+
+      // Hold weighted bags back while mean chunks may still use the multiplier
+      if (rel_go && !rel_empty && (rel_bag.mode == MODE_MEAN)) begin
+        mean_drain_q <= DRAIN_SET;
+      end else if (pool_pipe_en && (mean_drain_q != '0)) begin
+        mean_drain_q <= mean_drain_q - DRAIN_W'(1);
       end
 
       // Space pieces into the same lanes
@@ -579,8 +649,10 @@ module fsh_rob_win
     if (adm_go && !adm_empty) begin
       slot_acc_q[adm_ptr_q] <= acc_pick;
     end
-    if (fetch_go) begin
-      slot_fetch_row_q[fetch_slot] <= slot_fetch_row_q[fetch_slot] + ROW_SEQ_W'(1);
+    for (int s = 0; s < ROB_SLOTS; s++) begin
+      if (fetch_grant[s]) begin
+        slot_fetch_row_q[s] <= slot_fetch_row_q[s] + ROW_SEQ_W'(1);
+      end
     end
 
     // Queue the fetched row and track arrivals
@@ -594,11 +666,11 @@ module fsh_rob_win
               entry: fp_entry_q,
               first: fp_first_q,
               last: fp_last_q,
-              arrived: fp_arrived_q || fp_snoop[1],
               rd_err: fp_err_q || fp_snoop[0]
           };
+          slot_row_arrived_q[s][k] <= fp_arrived_q || fp_snoop[1];
         end else if (hit[1]) begin
-          slot_row_q[s][k].arrived <= 1'b1;
+          slot_row_arrived_q[s][k] <= 1'b1;
           slot_row_q[s][k].rd_err  <= slot_row_q[s][k].rd_err || hit[0];
         end
       end

@@ -124,7 +124,6 @@ module fsh_top
   logic                                       pool_pipe_en;
   logic                                       deq_pool_valid;
   dpiece_t                                    deq_pool_piece;
-  logic       [     NUM_ACC-1:0]              pool_rob_acc_free;
   logic                                       pool_spad_valid;
   logic                                       spad_pool_ready;
   pvec_t                                      pool_spad_vec;
@@ -335,7 +334,6 @@ module fsh_top
       .rob_deq_valid          (rob_deq_valid),
       .rob_deq_piece          (rob_deq_piece),
       .pool_pipe_en           (pool_pipe_en),
-      .pool_rob_acc_free      (pool_rob_acc_free),
       .spad_rob_granted       (spad_rob_granted),
       .spad_rob_written       (spad_rob_written),
       .rob_cmd_stray          (rob_cmd_stray),
@@ -362,15 +360,14 @@ module fsh_top
 
   // Pooling unit
   fsh_pool u_pool (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .deq_pool_valid   (deq_pool_valid),
-      .deq_pool_piece   (deq_pool_piece),
-      .pool_pipe_en     (pool_pipe_en),
-      .pool_rob_acc_free(pool_rob_acc_free),
-      .pool_spad_valid  (pool_spad_valid),
-      .spad_pool_ready  (spad_pool_ready),
-      .pool_spad_vec    (pool_spad_vec)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .deq_pool_valid (deq_pool_valid),
+      .deq_pool_piece (deq_pool_piece),
+      .pool_pipe_en   (pool_pipe_en),
+      .pool_spad_valid(pool_spad_valid),
+      .spad_pool_ready(spad_pool_ready),
+      .pool_spad_vec  (pool_spad_vec)
   );
 
   // Scratchpad

@@ -45,7 +45,6 @@ Port                     Dir    Type          Description
 ``deq_pool_valid``       in     1             dequantized piece
 ``deq_pool_piece``       in     ``dpiece_t``
 ``pool_pipe_en``         out    1             common enable
-``pool_rob_acc_free``    out    ``NUM_ACC``   one-cycle pulse per freed accumulator
 ``pool_spad_valid``      out    1             pooled chunk, held until taken
 ``spad_pool_ready``      in     1
 ``pool_spad_vec``        out    ``pvec_t``    lane l in bits 16l to 16l + 15
@@ -69,8 +68,8 @@ Dequantizer: bias add                       ``FP_ADD_STAGES``    4
 **Dequantizer** (``DEQ_STAGES``)                                 **8**
 Pool: weight multiply or plain delay        ``FP_MUL_STAGES``    3
 Pool: adder loop                            ``FP_ADD_STAGES``    4
-Pool: accumulator read                      1                    1
-Pool: mean multiply or accumulator hold     ``FP_MUL_STAGES``    3
+Pool: chunk capture                         1                    1
+Pool: mean multiply or BF16 hold            ``FP_MUL_STAGES``    3
 Pool: output register                       1                    1
 **Pooling unit** (``POOL_STAGES``)                               **12**
 ==========================================  ===================  =====
@@ -143,9 +142,10 @@ The first row of a bag adds -0.0 to its term instead of the accumulator.
 This returns every value exactly, -0.0 included, so the accumulator starts
 as ``t_0`` with no extra stage.
 
-Each accumulator also keeps the bag it belongs to (job, serial and feature),
-a poison flag and an error code. Every piece with rows sets the poison flag
-when it is poisoned and keeps the lowest non-zero error code.
+Each accumulator also keeps a poison flag, an error code and a flag that
+one last-row half of an FP32 chunk has left. Every piece with rows sets the
+poison flag when it is poisoned and keeps the lowest non-zero error code.
+The piece that finishes the chunk clears all three as it is written back.
 
 Chunk completion
 ----------------
@@ -156,20 +156,24 @@ last-row pieces leaves, in either order. An FP32 chunk with only half 0
 below D completes with that half. An empty piece completes its chunk at
 once and touches no accumulator.
 
-One enabled edge later the completed chunk is read from its accumulator. In
-mean mode this read feeds the weight multiplier with ``r``. The reorder
-buffer never holds accumulators for mean and weighted-sum bags at the same
-time, and empty pieces never use the multiplier, so a weighted piece and a
-mean chunk never need it in the same cycle. The pooling checker asserts
-this. In other modes the chunk stays in its accumulator, which nothing
-writes until it is freed, and it is read again at the output stage.
+The finished chunk is captured at the same edge at which its last piece is
+written back. The lanes of that piece come from the adder output and the
+other lanes, for example the half of an FP32 chunk that left earlier, from
+the accumulator. Together with the chunk's poison flag and error code, the
+capture register holds everything that is needed later, so the next bag can
+write the accumulator from the following enabled cycle on.
+
+In mean mode the capture register feeds the weight multiplier with ``r`` in
+the next enabled cycle. In other modes the captured chunk is rounded to
+BF16 and passes a hold line of the same depth as the multiplier.
 
 Output
 ------
 
-``FP_MUL_STAGES`` enabled edges after the read, the output stage takes the
-product in mean mode, or the accumulator otherwise, and rounds it to BF16
-with ``fsh_fp32_to_bf16``. The result is registered in ``pool_spad_vec``.
+``FP_MUL_STAGES`` enabled edges after the capture, the output stage takes
+the product rounded to BF16 with ``fsh_fp32_to_bf16`` in mean mode, or the
+end of the hold line otherwise. The result is registered in
+``pool_spad_vec``.
 
 =====================  ======================================================
 Field                  Value
@@ -188,16 +192,27 @@ Field                  Value
 Chunks of one bag leave in chunk order when the reorder buffer releases the
 pieces of the last row in chunk order, as the scratchpad requires.
 
-Accumulator free
-----------------
+Accumulator reuse
+-----------------
 
-When the scratchpad accepts the last chunk of a bag with rows, the unit
-clears the state of every accumulator that belongs to that bag and pulses
-their bits of ``pool_rob_acc_free`` for exactly one cycle, the cycle after
-the acceptance. An empty bag frees nothing. The unit identifies a bag by
-job, serial and feature, so bags that hold accumulators at the same time
-must differ in at least one of them. The scratchpad slot rule keeps the
-serials of open bags apart.
+The reorder buffer can give an accumulator to the next bag as soon as the
+bag's last piece into it has been released. There is no free signal from
+the pooling unit. The next bag's pieces keep the spacing rule above, also
+its first row, and they leave the loop after the finishing piece, so the
+chunk is captured before anything of it is overwritten. Note that the chunk
+state is kept per accumulator, which means that an FP32 chunk holds its
+accumulator until both halves of its last row have been released, even when
+the next bag would use only the other half.
+
+The mean multiply takes the weight multiplier in the enabled cycle after
+the capture, ``FP_MUL_STAGES + FP_ADD_STAGES + 1`` (8) enabled cycles after
+the piece that finishes a mean chunk entered the pool. The reorder buffer
+must never release a weighted-sum piece with rows exactly that many enabled
+cycles after such a piece. Keeping mean and weighted-sum bags from holding
+accumulators at the same time does not cover this, because an accumulator
+is returned when its last piece is released, before the chunk reaches the
+multiplier. Empty pieces never use the multiplier. The pooling checker
+asserts that the two never meet.
 
 Common enable
 =============
@@ -213,8 +228,6 @@ Common enable
   high, so the next chunk, or an empty slot, enters the output register at
   the same edge. A stream of chunks therefore leaves at one per cycle while
   ``spad_pool_ready`` stays high.
-* ``pool_rob_acc_free`` and the clearing of accumulator state are not gated
-  by the enable.
 
 The enable is one gate after the ``pool_spad_valid`` flop and
 ``spad_pool_ready``. The scratchpad must drive ``spad_pool_ready`` from a few
@@ -229,8 +242,11 @@ Item                               Count
 =================================  ========================================
 ``fsh_fp32_mul``                   64 in the dequantizer, 64 in the pool
 ``fsh_fp32_add``                   64 in the dequantizer, 64 in the pool
+``fsh_fp32_to_bf16``               64 for the hold line, 64 for the output
 Accumulator flops                  4 x 64 x 32
 Plain-term delay flops             ``FP_MUL_STAGES`` x 64 x 32
+Capture flops                      64 x 32
+BF16 hold flops                    ``FP_MUL_STAGES`` x 64 x 16
 =================================  ========================================
 
 Verification
@@ -240,9 +256,12 @@ Verification
 checkers, writes the vectors of two seeds with ``pool_ref.py`` and runs the
 testbench on each. The testbench plays the release register. It admits bags
 in order when enough accumulators are free and no bag of the other
-multiplier mode holds any, releases their pieces round robin at the
-minimum spacing or later, with random gaps, and frees accumulators on
-``pool_rob_acc_free``. ``spad_pool_ready`` follows random and bursty
+multiplier mode holds any, and releases their pieces round robin at the
+minimum spacing or later, with random gaps. An accumulator is free again
+once the bag's last piece into it has been released, and the next bag is
+admitted in the same cycle, so accumulators pass from bag to bag at the
+minimum spacing. Weighted-sum pieces skip the multiplier cycle of every
+finished mean chunk. ``spad_pool_ready`` follows random and bursty
 patterns. Every dequantized piece is compared lane by lane with the
 converted row, and every chunk with the reference.
 
@@ -263,10 +282,18 @@ random            80 jobs of random D, mode, features and bag lengths,
                   weighted to small D
 ================  ==========================================================
 
-The testbench fails unless it has seen four bags interleaved at D up to 64,
-two at D up to 128, pieces at exactly the minimum spacing, stalls of the
-common enable, poisoned bags, empty bags in every mode, and every granule
-in every format.
+The testbench fails unless it has seen each of the following:
+
+* four bags interleaved at D up to 64, and two at D up to 128
+* pieces at exactly the minimum spacing, and stalls of the common enable
+* an accumulator passed to the next bag at exactly the minimum spacing from
+  a sum, a mean and a weighted-sum bag, and twice in a row
+* an FP32 first row into one half fewer than ``FP_ADD_STAGES`` cycles after
+  the previous bag's last piece into the other half
+* the two last-row halves of an FP32 chunk with other pieces between them
+* a weighted-sum piece one cycle before or after the multiplier cycle of a
+  mean chunk
+* poisoned bags, empty bags in every mode, and every granule in every format
 
 =====================  ======================================================
 Checker                Assertions
@@ -276,6 +303,8 @@ Checker                Assertions
                        NaN only
 ``fsh_pool_chk``       enable equation, output held while stalled, loop
                        spacing per accumulator half, shared multiplier,
-                       accumulator ownership, frees only of owned
-                       accumulators, last chunk of a bag written last
+                       rows only into lanes their bag loaded, no first row
+                       written into an accumulator whose previous chunk
+                       has not finished, capture exactly when a chunk
+                       finishes, last chunk of a bag written last
 =====================  ======================================================

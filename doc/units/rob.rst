@@ -7,7 +7,7 @@ reorder buffer (``fsh_rob``) lands the returning beats and releases every row
 as a sequence of pieces in bag order. Together they keep the read ports
 busy while rows of different bags return in any order. The reorder buffer
 is split into the read-data ports (``fsh_rob_rport``, one per read port) and
-the release window (``fsh_rob_win``).
+the release window (``fsh_rob_win``) with its bag queue (``fsh_rob_bagq``).
 
 Reservation
 ===========
@@ -82,11 +82,17 @@ bias word (``sb_word`` of the request, a 64-bit word of beat ``sb_beat``) is
 written into the port's scale-and-bias RAM, indexed by entry, in the cycle
 its beat is written.
 
-A beat with ``RID[6]`` set goes to ``rob_ctl_resp`` when its control read is
-outstanding. The reorder buffer keeps one outstanding flag per control ID
-({requester, tag}) and per row-burst ID. A beat on an ID without a
-transaction outstanding, a row ID at or above ``IDS_PER_PORT``, or a control
-ID on port 1 is dropped and pulses ``rob_cmd_stray``.
+A beat with ``RID[6]`` set goes to ``rob_ctl_resp`` when a control read is
+outstanding on its ID. Several control bursts can share one ID
+({requester, tag}), for example the pieces of a table array split at a
+4 KB page, and AXI returns them in issue order. The reorder buffer
+therefore counts the bursts outstanding on each control ID. The count is
+raised by the ID-table write and lowered by RLAST, and it holds up to
+seven bursts (``ROB_CTL_BURSTS_W``). A table array needs at most five. A
+row-burst ID carries one burst at a time and keeps an outstanding flag. A
+beat on an ID without a burst outstanding, a row ID at or above
+``IDS_PER_PORT``, or a control ID on port 1 is dropped and pulses
+``rob_cmd_stray``.
 
 Row completion is kept in flops, one count of incomplete bursts and one
 error flag per entry. SLVERR or DECERR on any beat sets the error flag, and
@@ -96,23 +102,41 @@ raises a completion event that the release window snoops one cycle later.
 Window admission
 ================
 
-Bag tokens wait in a 16-entry queue, then take one of four window slots in
-bag order. The reorder buffer numbers samples itself. The serial starts at 0
+Bag tokens wait in a 256-entry queue, then take one of four window slots
+in bag order. The queue is a ``fsh_ram_1r1w`` with two output registers, so
+a token takes three cycles to pass an empty queue. It holds enough tokens
+for the index fetch to run ahead by the 256 row-table entries with short
+bags. The reorder buffer numbers samples itself. The serial starts at 0
 after reset and advances at every bag whose feature is 0, which you must
 therefore send first in every sample. The oldest slot not yet admitted is
 admitted when all of the following hold in the same cycle:
 
 * ``spad_rob_granted`` minus its serial, modulo 8, is 1 to 4,
-* for a bag with rows, enough accumulators are idle (an accumulator freed in
-  this cycle counts as idle),
+* for a bag with rows, enough accumulators are idle,
 * no accumulator is held by a bag that uses the multiplier the other way,
   mean against weighted sum,
-* for the last bag of a sample, ``spad_rob_written`` minus its serial, modulo
-  8, is 0 to 3.
+* for a weighted-sum bag, at least ``ROB_MULT_DRAIN`` (12) enabled cycles
+  have passed since the last mean piece with rows was released.
 
 An admitted bag with rows gets the C lowest idle accumulators, chunk c on
 the c-th of them. A slot that is waiting for admission already fetches its
 row heads, so its first piece can leave two cycles after admission.
+
+An accumulator returns to the idle set when the bag's last piece into it is
+released, that is the last row's piece of its chunk, or in FP32 the last
+row's second half (or its only half, when D ends in the first half of the
+chunk). It counts as idle from the next cycle. The next bag's first row
+loads the accumulator without reading it, and the spacing counters below
+keep its first piece ``FP_ADD_STAGES`` enabled cycles behind the last piece
+of the previous bag, so the pooling unit can take the finished chunk as it
+leaves the adder loop.
+
+The mean multiply of a finished chunk borrows the weight multiplier about
+eight enabled cycles after the chunk's last piece, so the last rule keeps a
+weighted piece from meeting a mean chunk there. ``ROB_MULT_DRAIN`` is set to
+``POOL_STAGES`` to leave room for changes in the pooling unit. A mean bag
+needs no wait, because its chunks reach the multiplier after every earlier
+weighted piece.
 
 Row numbers
 ===========
@@ -132,6 +156,16 @@ and error flags), fetched from the row table one per cycle and tracked by
 the completion events. A slot can release when it is admitted and its
 current row has arrived, or when it holds an empty bag. Pieces are chosen
 round robin among such slots, one per enabled cycle.
+
+The piece that completes a sample is held until ``spad_rob_written`` minus
+its serial, modulo 8, is 0 to 3, that is until every earlier sample has been
+written. This is the last piece of the last unfinished bag of a sample
+whose last bag has entered the window. Its chunk makes the completing write
+of the sample, and the scratchpad holds that write at its start gate until
+the interaction array can take the sample. Held there, it would stop the
+common enable in front of rows that an earlier sample still needs. The
+other bags of the sample, including its last bag up to its final piece,
+release freely, so the next sample overlaps the write of the previous one.
 
 ================  ===================  =====================================
 Format            Elements a piece     Bytes a piece
@@ -164,7 +198,8 @@ the adders.
 Free scheme
 ===========
 
-A row is marked released when its last piece is selected. A tail pointer
+Accumulators are freed by the release itself, as described under window
+admission. A row is marked released when its last piece is selected. A tail pointer
 walks the row table in allocation order, one entry a cycle, and returns
 each released entry with its port and beats. Because every port allocates
 its beats in the same order, this frees each port's data store in order
@@ -181,13 +216,14 @@ Two models in ``model/`` are run by ``make model`` (rumur, outside CI).
 ================================  =================  ================
 Model                             States             Time (8 threads)
 ================================  =================  ================
-``issue_rob_messages``            232,944            about 20 s
-``rob_release``                   2,582,352          about 3 min
+``issue_rob_messages``            349,416            about 10 s
+``rob_release``                   2,928,636          about 3 min
 ================================  =================  ================
 
 The message model has two ports, two IDs a port, two row-table entries,
-two data-store beats a port and one control tag. The memory returns any
-beat of any live burst with or without an error, and may send one stray
+two data-store beats a port and one control tag with up to two one-beat
+bursts outstanding. The memory returns any beat of any live burst with or
+without an error, control bursts in issue order, and may send one stray
 beat. It checks that no live ID is reissued, that every beat reaches its
 own row, that errors are not lost, that rows are released once and in
 order, that entries, beats and IDs are conserved, and that the engine can
@@ -197,19 +233,25 @@ the allocation, the address and the ID-table write, which it takes as the
 order stated above. A run with three entries takes about eight minutes,
 so it was cut to two.
 
-The release model is cycle accurate. It has three bags over two samples,
-up to two rows a bag, one or two chunks a bag, three entries, two window
-slots with two queued row heads each, two accumulators, a spacing of two
-enabled cycles and a 16-value row count. Every cycle it may allocate a row
-(poisoned or not), complete one row, offer a token, grant a slot, write a
-bag and enable or stall the pipeline. It checks that rows are released
-after they arrive, once and in bag order, that bags are admitted in order
-and under the admission rules, that a piece goes only to its own bag's
-accumulator, that entries are conserved, and that the run always
-completes. It leaves out the data store, the free of data-store beats, a
-second completion in one cycle, FP32 halves, the modulo-8 serials and the
-fact that the allocation reaches the reorder buffer one cycle after the
-issuer takes it.
+The release model is cycle accurate. It has three bags, two mean bags in
+sample 0 and a weighted-sum bag that forms sample 1, up to two rows a bag,
+one or two chunks a bag, three entries, two window slots with two queued
+row heads each, two accumulators, a spacing of two enabled cycles, a
+multiplier drain of two enabled cycles and a 16-value row count. Every
+cycle it may allocate a row (poisoned or not), complete one row, offer a
+token, grant a slot, write a bag and enable or stall the pipeline. The
+scratchpad accepts the write that completes a sample only after the earlier
+sample is written. The model checks that rows are released after they
+arrive, once and in bag order, that bags are admitted in order and under
+the admission rules, that a piece goes only to its own bag's accumulator,
+that no weighted piece leaves while the drain runs, that a sample is
+completed only after the earlier one is written, that entries are
+conserved, and that the run always completes. It leaves out the data
+store, the free of data-store beats, a second completion in one cycle, FP32
+halves, the modulo-8 serials and the fact that the allocation reaches the
+reorder buffer one cycle after the issuer takes it. Freeing accumulators at
+every row, dropping the drain or dropping the completion hold each
+makes the release model fail.
 
 Neither model found a fault in the design as written. While writing the
 release model two hazards had to be settled, and the model shows that
@@ -230,8 +272,11 @@ Unit test
 
 ``make test-rob`` builds the issuer and reorder buffer with two ports and 64
 IDs (all phases with seed 1, the mixed phase with seed 2) and with one port
-and four IDs (mixed phase, seed 3). The testbench checks every piece against
-a model written from the specification.
+and four IDs (mixed and ctl_shared phases, seed 3). The testbench checks
+every piece against a model written from the specification. Its pooling
+model writes a bag's vector 20 enabled cycles after the bag's last piece
+(``+write_lat``), and its scratchpad grants the slot of sample s + 2 a fixed
+30 cycles (20 in the throughput runs) after sample s is written.
 
 ================  ==========================================================
 Phase             Case
@@ -240,38 +285,44 @@ mixed             random formats, D, modes, bag sizes, poisoned requests and
                   bags, failed beats shared by two rows, out-of-order and
                   interleaved return, address and pipeline stalls, control
                   reads on all requesters, stray beats
+ctl_shared        two control bursts on one command tag split at 4 KB and
+                  three on one index tag, eight of each, among other tags'
+                  beats and row traffic
 split             FP32 and INT8 rows across 4 KB pages, one failed
 int8_d16          INT8 rows at D = 16 completing on both ports in one cycle
 slverr_last       SLVERR on a bag's last row, returned after the next bag
 full              every entry reserved and both data stores full
-rate_*            release rate with every row present: INT8 D = 64 with four
+rate              release rate with every row present: INT8 D = 64 with four
                   bags, BF16 D = 128 with two, FP32 D = 16 with one
 admission         mean and weighted-sum jobs, held ``spad_rob_written``,
-                  slow slot grants and accumulator frees
-starve_d16/d256   first table row of samples 0 and 1 returned 3,000 cycles
-                  late, two features
+                  slow slot grants and slow vector writes
+starve            first table row of samples 0 and 1 returned 3,000 cycles
+                  late, two features, D = 16 and D = 256
 far_ahead         a 600-row bag with tokens ahead of allocation
 ================  ==========================================================
 
-``make test-rob_gather`` measures release throughput at BF16 D = 128 with
-three features and 32 rows a table bag, 180 to 220 cycles of memory
-latency, random return order and 10% address stalls, with seed 4. The
-pooling model frees a bag's accumulators 12 enabled cycles after its last
-piece, which is the test's pass condition. Other latencies are set with
-``+pool_lat``.
+``make test-rob_gather`` measures release throughput with 180 to 220 cycles
+of memory latency, random return order and 10% address stalls, with seed 4.
+Both cases must reach 0.9 pieces a cycle.
 
-=============================  ==================
-Pooling free latency (cycles)  Pieces a cycle
-=============================  ==================
-4                              0.915
-8                              0.880
-12                             0.848
-16                             0.817
-=============================  ==================
+================  ===================================================  ==============
+Case              Job                                                  Pieces a cycle
+================  ===================================================  ==============
+throughput        BF16 D = 128, three features, 32 rows a table bag    0.969
+throughput_short  BF16 D = 128, 16 features, 4 rows a table bag        0.948
+================  ===================================================  ==============
 
-The 90% target is not met. Nearly all of the loss is at bag changes. At
-D = 128 two bags fill the four accumulators, and a new bag waits until the
-pooling unit has written the previous bag, so for that time only one bag
-releases, at half rate. The dense bag of every sample costs the same as a
-table bag. The release rates with every row present (0.94 to 0.97) show
-that the reorder buffer itself sustains the rate within a bag.
+The throughput case gives 0.968 to 0.970 for write latencies of 12 to 40
+enabled cycles. The remaining loss is at bag changes and at the dense bag of
+every sample. Note that a single bag at D = 128 releases at half rate, because
+its two accumulators each take a piece only every ``FP_ADD_STAGES`` cycles.
+Holding the whole last bag of a sample at admission until the previous
+sample is written, instead of only its completing piece, leaves one bag
+releasing for the write latency of every sample and gives 0.84.
+
+With a 16-entry bag queue the short case reaches only 0.70, because the
+tokens then cover about 80 rows, fewer than a 200-cycle latency needs. Rows
+of one piece (FP32 up to D = 32, the other formats up to D = 64) are
+limited by the read IDs instead. At 64 IDs a port and 200 cycles of latency
+the two ports carry about 0.64 rows a cycle, and INT8 at D = 64 with 8 rows a
+bag gives 0.61 whatever the bag queue depth.

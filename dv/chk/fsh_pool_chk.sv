@@ -3,26 +3,35 @@
 module fsh_pool_chk
   import fsh_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  deq_pool_valid,
-    input dpiece_t               deq_pool_piece,
-    input logic                  pool_pipe_en,
-    input logic    [NUM_ACC-1:0] pool_rob_acc_free,
-    input logic                  pool_spad_valid,
-    input logic                  spad_pool_ready,
-    input pvec_t                 pool_spad_vec,
-    input logic                  read_mean
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     deq_pool_valid,
+    input dpiece_t                  deq_pool_piece,
+    input logic                     pool_pipe_en,
+    input logic                     pool_spad_valid,
+    input logic                     spad_pool_ready,
+    input pvec_t                    pool_spad_vec,
+    input logic                     capture_mean,
+    input logic                     exit_valid,
+    input logic                     exit_write,
+    input pctl_t                    exit_ctl,
+    input logic    [POOL_LANES-1:0] exit_mask,
+    input logic                     exit_finish
 );
 
   localparam int HALVES = 2;
   localparam int SINCE_W = 4;
+  localparam int TAG_W = JOB_W + SERIAL_W + FEAT_W;
 
   typedef struct packed {
     logic [JOB_W-1:0]    job;
     logic [SERIAL_W-1:0] serial;
     logic [FEAT_W-1:0]   feature;
   } bag_tag_t;
+
+  function automatic bag_tag_t piece_tag(pctl_t ctl);
+    return '{job: ctl.meta.job, serial: ctl.meta.serial, feature: ctl.feature};
+  endfunction
 
   pctl_t in_ctl;
   logic in_rows;
@@ -31,20 +40,14 @@ module fsh_pool_chk
   bag_tag_t in_tag;
   logic [NUM_ACC-1:0][HALVES-1:0] touch;
   logic [NUM_ACC-1:0][HALVES-1:0][SINCE_W-1:0] since_q;
-  logic [NUM_ACC-1:0] owner_q;
-  bag_tag_t owner_tag_q[NUM_ACC];
-  logic [CHUNK_W-1:0] owner_chunk_q[NUM_ACC];
-  logic [NUM_ACC-1:0] owner_written_q;
-  logic out_accept;
-  bag_tag_t out_tag;
-  logic [NUM_ACC-1:0] out_match;
-  logic [NUM_ACC-1:0] out_unwritten;
+  logic [NUM_ACC-1:0][HALVES-1:0] owner_q;
+  bag_tag_t owner_tag_q[NUM_ACC][HALVES];
 
   assign in_ctl = deq_pool_piece.ctl;
   assign in_rows = deq_pool_valid && !in_ctl.empty;
   assign in_enter = in_rows && pool_pipe_en;
   assign in_weighted = in_rows && in_ctl.mode == MODE_WSUM;
-  assign in_tag = '{job: in_ctl.meta.job, serial: in_ctl.meta.serial, feature: in_ctl.feature};
+  assign in_tag = piece_tag(in_ctl);
 
   // Lanes of each accumulator the entering piece adds into
   always_comb begin
@@ -71,7 +74,75 @@ module fsh_pool_chk
     end
   end
 
-  // Find the accumulator of every chunk written
+  // Note the bag that last loaded each accumulator half
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= '0;
+    end else begin
+      for (int a = 0; a < NUM_ACC; a++) begin
+        for (int h = 0; h < HALVES; h++) begin
+          if (touch[a][h] && in_ctl.first_row) begin
+            owner_q[a][h] <= 1'b1;
+            owner_tag_q[a][h] <= in_tag;
+          end
+        end
+      end
+    end
+  end
+
+  // Model the unfinished chunk of every accumulator at its write port. A
+  // chunk holds the whole accumulator, whose poison, error and half state
+  // are shared by all lanes, until its last piece is written, or the second
+  // of its two last-row halves for FP32.
+  logic acc_write;
+  bag_tag_t write_tag;
+  logic [POOL_LANES-1:0] write_chunk_mask;
+  logic write_two_halves;
+  logic [HALVES-1:0] write_last;
+  logic [NUM_ACC-1:0] pending_q;
+  bag_tag_t pending_tag_q[NUM_ACC];
+  logic [NUM_ACC-1:0][HALVES-1:0] pending_last_q;
+  logic write_same_chunk;
+  logic [HALVES-1:0] write_last_all;
+  logic write_completes;
+  logic [POOL_LANES-1:0] write_clash;
+
+  assign acc_write = pool_pipe_en && exit_write;
+  assign write_tag = piece_tag(exit_ctl);
+  assign write_chunk_mask = pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, 1'b0, 1'b0);
+  assign write_two_halves = exit_ctl.fmt == FMT_FP32 && write_chunk_mask[POOL_LANES/2];
+  assign write_same_chunk = pending_q[exit_ctl.acc] && pending_tag_q[exit_ctl.acc] == write_tag;
+
+  always_comb begin
+    write_last = '0;
+    if (exit_ctl.last_row) begin
+      if (exit_ctl.fmt != FMT_FP32) write_last = '1;
+      else write_last[exit_ctl.half] = 1'b1;
+    end
+    write_last_all = write_last | (write_same_chunk ? pending_last_q[exit_ctl.acc] : '0);
+    write_completes = write_two_halves ? write_last_all == '1 : write_last_all != '0;
+    write_clash = '0;
+    if (exit_ctl.first_row && pending_q[exit_ctl.acc] && !write_same_chunk) begin
+      write_clash = exit_mask;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      pending_last_q <= '0;
+    end else if (acc_write) begin
+      pending_q[exit_ctl.acc] <= !write_completes;
+      pending_tag_q[exit_ctl.acc] <= write_tag;
+      pending_last_q[exit_ctl.acc] <= write_last_all;
+    end
+  end
+
+  // Count the chunks of every bag written so far
+  logic out_accept;
+  bag_tag_t out_tag;
+  logic [CHUNK_W:0] written_q[2**TAG_W];
+
   assign out_accept = pool_spad_valid && spad_pool_ready;
   assign out_tag = '{
           job: pool_spad_vec.meta.job,
@@ -79,35 +150,12 @@ module fsh_pool_chk
           feature: pool_spad_vec.feature
       };
 
-  always_comb begin
-    for (int a = 0; a < NUM_ACC; a++) begin
-      out_match[a] = owner_q[a] && owner_tag_q[a] == out_tag;
-      out_unwritten[a] = out_match[a] && !owner_written_q[a] &&
-                         owner_chunk_q[a] != pool_spad_vec.chunk;
-    end
-  end
-
-  // Shadow the owner of every accumulator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owner_q <= '0;
-      owner_written_q <= '0;
-    end else begin
-      for (int a = 0; a < NUM_ACC; a++) begin
-        if (pool_rob_acc_free[a]) begin
-          owner_q[a] <= 1'b0;
-          owner_written_q[a] <= 1'b0;
-        end else begin
-          if (in_enter && in_ctl.acc == ACC_W'(a)) begin
-            owner_q[a] <= 1'b1;
-            owner_tag_q[a] <= in_tag;
-            owner_chunk_q[a] <= in_ctl.chunk;
-          end
-          if (out_accept && out_match[a] && owner_chunk_q[a] == pool_spad_vec.chunk) begin
-            owner_written_q[a] <= 1'b1;
-          end
-        end
-      end
+      for (int t = 0; t < 2 ** TAG_W; t++) written_q[t] <= '0;
+    end else if (out_accept) begin
+      if (pool_spad_vec.last_chunk) written_q[out_tag] <= '0;
+      else written_q[out_tag] <= written_q[out_tag] + 1'b1;
     end
   end
 
@@ -117,9 +165,8 @@ module fsh_pool_chk
   always @(posedge clk) edge_seen <= 1'b1;
 
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0)
-                   edge_seen && !rst_n |-> !pool_spad_valid && pool_rob_acc_free == '0)
-  else $error("fsh_pool_chk: output valid or accumulator free during reset");
+  assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |-> !pool_spad_valid)
+  else $error("fsh_pool_chk: output valid during reset");
 
   default clocking cb @(posedge clk);
   endclocking
@@ -149,45 +196,61 @@ module fsh_pool_chk
             h,
             since_q[a][h] + 1
         );
-    end
 
-    a_free_owned :
-    assert property (pool_rob_acc_free[a] |-> owner_q[a])
-    else $error("fsh_pool_chk: accumulator %0d freed without a bag", a);
+      a_row_owner :
+      assert property (touch[a][h] && !in_ctl.first_row |->
+                       owner_q[a][h] && owner_tag_q[a][h] == in_tag)
+      else $error("fsh_pool_chk: row into accumulator %0d half %0d not loaded by its bag", a, h);
+    end
   end
 
-  // The free that follows the last chunk covers chunks already written
+  // Accumulator reuse
+  a_reuse :
+  assert property (acc_write |-> write_clash == '0)
+  else
+    $error(
+        "fsh_pool_chk: first row overwrites lanes %h of accumulator %0d before its chunk finished",
+        write_clash,
+        exit_ctl.acc
+    );
+
+  a_capture :
+  assert property (pool_pipe_en && exit_valid |->
+                   exit_finish == (exit_ctl.empty || write_completes))
+  else
+    $error("fsh_pool_chk: chunk of accumulator %0d not taken as its last piece left", exit_ctl.acc);
+
+  // Chunk order at the output
   a_last_chunk_last :
-  assert property (out_accept && pool_spad_vec.last_chunk |-> out_unwritten == '0)
-  else $error("fsh_pool_chk: last chunk written before chunks of accumulators %b", out_unwritten);
+  assert property (out_accept && pool_spad_vec.last_chunk |->
+                   written_q[out_tag] == (CHUNK_W + 1)'(pool_spad_vec.chunk))
+  else
+    $error(
+        "fsh_pool_chk: last chunk written after %0d of %0d chunks",
+        written_q[out_tag],
+        pool_spad_vec.chunk
+    );
 
   // Shared multiplier
   a_mul_shared :
-  assert property (!(read_mean && in_weighted))
+  assert property (!(capture_mean && in_weighted))
   else $error("fsh_pool_chk: mean multiply and weighted term in the same cycle");
-
-  // Accumulator ownership
-  a_first_row_owner :
-  assert property (in_enter && in_ctl.first_row |->
-                   !owner_q[in_ctl.acc] || owner_tag_q[in_ctl.acc] == in_tag)
-  else $error("fsh_pool_chk: first row into accumulator %0d held by another bag", in_ctl.acc);
-
-  a_row_owner :
-  assert property (in_enter && !in_ctl.first_row |->
-                   owner_q[in_ctl.acc] && owner_tag_q[in_ctl.acc] == in_tag)
-  else $error("fsh_pool_chk: row into accumulator %0d not loaded by its bag", in_ctl.acc);
 
 endmodule
 
 bind fsh_pool fsh_pool_chk u_fsh_pool_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .deq_pool_valid   (deq_pool_valid),
-    .deq_pool_piece   (deq_pool_piece),
-    .pool_pipe_en     (pool_pipe_en),
-    .pool_rob_acc_free(pool_rob_acc_free),
-    .pool_spad_valid  (pool_spad_valid),
-    .spad_pool_ready  (spad_pool_ready),
-    .pool_spad_vec    (pool_spad_vec),
-    .read_mean        (read_mean)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .deq_pool_valid (deq_pool_valid),
+    .deq_pool_piece (deq_pool_piece),
+    .pool_pipe_en   (pool_pipe_en),
+    .pool_spad_valid(pool_spad_valid),
+    .spad_pool_ready(spad_pool_ready),
+    .pool_spad_vec  (pool_spad_vec),
+    .capture_mean   (capture_mean),
+    .exit_valid     (piece_valid_q[LOOP_OUT]),
+    .exit_write     (exit_write),
+    .exit_ctl       (exit_ctl),
+    .exit_mask      (exit_mask),
+    .exit_finish    (exit_finish)
 );

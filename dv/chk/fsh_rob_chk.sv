@@ -5,21 +5,29 @@ module fsh_rob_chk
 #(
     parameter int NUM_RD_PORTS = DEFAULT_NUM_RD_PORTS
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [NUM_RD_PORTS-1:0]                  m_axi_rd_rready,
-    input logic                                     rob_ctl_resp_valid,
-    input logic                                     rob_idx_bag_ready,
-    input logic                                     rob_deq_valid,
-    input rel_t                                     rob_deq_piece,
-    input logic                                     pool_pipe_en,
-    input logic                                     rob_issue_free_valid,
-    input logic [NUM_RD_PORTS-1:0]                  rob_issue_id_free_valid,
-    input logic [NUM_RD_PORTS-1:0]                  beat_valid,
-    input logic [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] beat_entry
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic       [NUM_RD_PORTS-1:0]                  m_axi_rd_rvalid,
+    input logic       [NUM_RD_PORTS-1:0]                  m_axi_rd_rready,
+    input logic       [NUM_RD_PORTS-1:0][   AXI_ID_W-1:0] m_axi_rd_rid,
+    input logic       [NUM_RD_PORTS-1:0]                  m_axi_rd_rlast,
+    input logic                                           rob_ctl_resp_valid,
+    input logic                                           rob_idx_bag_ready,
+    input logic                                           rob_deq_valid,
+    input rel_t                                           rob_deq_piece,
+    input logic                                           pool_pipe_en,
+    input logic                                           rob_issue_free_valid,
+    input logic       [NUM_RD_PORTS-1:0]                  issue_rob_burst_valid,
+    input rob_burst_t [NUM_RD_PORTS-1:0]                  issue_rob_burst,
+    input logic       [NUM_RD_PORTS-1:0]                  rob_issue_id_free_valid,
+    input logic       [NUM_RD_PORTS-1:0]                  beat_valid,
+    input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] beat_entry
 );
 
   localparam int GAP_W = $clog2(FP_ADD_STAGES + 1);
+  localparam int DRAIN_GAP_W = $clog2(ROB_MULT_DRAIN + 1);
+  localparam int CTL_IDS = 1 << (CTRL_REQ_W + CTRL_TAG_W);
+  localparam int CTL_COUNT_W = ROB_CTL_BURSTS_W + 1;
 
   // Skip the first edge, which can come before any reset edge in simulation
   bit edge_seen = 1'b0;
@@ -102,6 +110,73 @@ module fsh_rob_chk
         FP_ADD_STAGES
     );
 
+  // Enabled cycles since the last mean piece with rows
+  logic [DRAIN_GAP_W-1:0] mean_gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_gap_q <= '1;
+    end else if (pool_pipe_en) begin
+      if (taken && (rob_deq_piece.mode == MODE_MEAN)) begin
+        mean_gap_q <= DRAIN_GAP_W'(1);
+      end else if (mean_gap_q != '1) begin
+        mean_gap_q <= mean_gap_q + DRAIN_GAP_W'(1);
+      end
+    end
+  end
+
+  a_mult_drain :
+  assert property (taken && (rob_deq_piece.mode == MODE_WSUM) |->
+      (mean_gap_q >= DRAIN_GAP_W'(ROB_MULT_DRAIN)))
+  else $error("fsh_rob_chk: weighted piece %0d enabled cycles after a mean piece", mean_gap_q);
+
+  // Control bursts outstanding on every control ID of port 0
+  logic [CTL_COUNT_W-1:0] ctl_count_q[CTL_IDS];
+  logic ctl_beat_q;
+  logic [RD_ID_W-1:0] ctl_id_q;
+  logic ctl_last_q;
+  logic ctl_hit;
+  logic ctl_hit_q;
+  logic ctl_issue;
+  logic [RD_ID_W-1:0] ctl_issue_id;
+
+  assign ctl_issue = issue_rob_burst_valid[0] && issue_rob_burst[0].ctl;
+  assign ctl_issue_id = issue_rob_burst[0].id;
+  assign ctl_hit = ctl_beat_q && (ctl_count_q[ctl_id_q] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_beat_q <= 1'b0;
+      ctl_hit_q  <= 1'b0;
+      for (int i = 0; i < CTL_IDS; i++) begin
+        ctl_count_q[i] <= '0;
+      end
+    end else begin
+      ctl_beat_q <= m_axi_rd_rvalid[0] && m_axi_rd_rid[0][AXI_ID_W-1];
+      ctl_id_q   <= m_axi_rd_rid[0][RD_ID_W-1:0];
+      ctl_last_q <= m_axi_rd_rlast[0];
+      ctl_hit_q  <= ctl_hit;
+      for (int i = 0; i < CTL_IDS; i++) begin
+        ctl_count_q[i] <= ctl_count_q[i] +
+            CTL_COUNT_W'(ctl_issue && (ctl_issue_id == RD_ID_W'(i))) -
+            CTL_COUNT_W'(ctl_hit && ctl_last_q && (ctl_id_q == RD_ID_W'(i)));
+      end
+    end
+  end
+
+  a_ctl_bursts :
+  assert property (ctl_issue |-> (ctl_count_q[ctl_issue_id] < CTL_COUNT_W'((1 << ROB_CTL_BURSTS_W) - 1)))
+  else
+    $error(
+        "fsh_rob_chk: more than %0d control bursts on ID %0h",
+        (1 << ROB_CTL_BURSTS_W) - 1,
+        ctl_issue_id
+    );
+
+  a_ctl_resp :
+  assert property (rob_ctl_resp_valid == ctl_hit_q)
+  else $error("fsh_rob_chk: control response %0d, expected %0d", rob_ctl_resp_valid, ctl_hit_q);
+
 endmodule
 
 bind fsh_rob fsh_rob_chk #(
@@ -109,13 +184,18 @@ bind fsh_rob fsh_rob_chk #(
 ) u_fsh_rob_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .m_axi_rd_rvalid        (m_axi_rd_rvalid),
     .m_axi_rd_rready        (m_axi_rd_rready),
+    .m_axi_rd_rid           (m_axi_rd_rid),
+    .m_axi_rd_rlast         (m_axi_rd_rlast),
     .rob_ctl_resp_valid     (rob_ctl_resp_valid),
     .rob_idx_bag_ready      (rob_idx_bag_ready),
     .rob_deq_valid          (rob_deq_valid),
     .rob_deq_piece          (rob_deq_piece),
     .pool_pipe_en           (pool_pipe_en),
     .rob_issue_free_valid   (rob_issue_free_valid),
+    .issue_rob_burst_valid  (issue_rob_burst_valid),
+    .issue_rob_burst        (issue_rob_burst),
     .rob_issue_id_free_valid(rob_issue_id_free_valid),
     .beat_valid             (beat_valid),
     .beat_entry             (beat_entry)

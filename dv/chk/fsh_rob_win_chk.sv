@@ -3,22 +3,29 @@
 module fsh_rob_win_chk
   import fsh_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  adm_go,
-    input bag_t                  adm_bag,
-    input logic                  adm_empty,
-    input logic [   NUM_ACC-1:0] acc_held,
-    input logic [   NUM_ACC-1:0] acc_pick_mask,
-    input logic [   NUM_ACC-1:0] acc_mean_q,
-    input logic [   NUM_ACC-1:0] acc_wsum_q,
-    input logic [  SERIAL_W-1:0] granted,
-    input logic [  SERIAL_W-1:0] written,
-    input logic [ ROB_SLOTS-1:0] rel_req,
-    input logic [ ROB_SLOTS-1:0] slot_admitted_q,
-    input logic [ ROB_SLOTS-1:0] slot_valid_q,
-    input logic                  slot_insert,
-    input logic [ROB_SLOT_W-1:0] ins_ptr_q
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          adm_go,
+    input logic  [         SERIAL_W-1:0] adm_serial,
+    input mode_e                         adm_mode,
+    input logic                          adm_empty,
+    input logic  [$clog2(NUM_ACC+1)-1:0] adm_chunks,
+    input logic  [          NUM_ACC-1:0] acc_busy_q,
+    input logic  [          NUM_ACC-1:0] acc_done_q,
+    input logic  [          NUM_ACC-1:0] acc_held,
+    input logic  [          NUM_ACC-1:0] acc_pick_mask,
+    input logic  [          NUM_ACC-1:0] acc_mean_q,
+    input logic  [          NUM_ACC-1:0] acc_wsum_q,
+    input logic  [         SERIAL_W-1:0] granted,
+    input logic  [         SERIAL_W-1:0] written,
+    input logic                          rel_go,
+    input logic                          rel_final,
+    input logic  [         SERIAL_W-1:0] rel_serial,
+    input logic  [        ROB_SLOTS-1:0] rel_req,
+    input logic  [        ROB_SLOTS-1:0] slot_admitted_q,
+    input logic  [        ROB_SLOTS-1:0] slot_valid_q,
+    input logic                          slot_insert,
+    input logic  [       ROB_SLOT_W-1:0] ins_ptr_q
 );
 
   default clocking cb @(posedge clk);
@@ -29,42 +36,37 @@ module fsh_rob_win_chk
   logic [SERIAL_W-1:0] granted_ahead;
   logic [SERIAL_W-1:0] written_ahead;
 
-  assign granted_ahead = granted - adm_bag.meta.serial;
-  assign written_ahead = written - adm_bag.meta.serial;
+  assign granted_ahead = granted - adm_serial;
+  assign written_ahead = written - rel_serial;
 
   // Admission rules
   a_adm_slot_owned :
   assert property (adm_go |-> (granted_ahead != '0) && (granted_ahead <= SERIAL_W'(4)))
-  else
-    $error(
-        "fsh_rob_win_chk: bag of serial %0d admitted with %0d granted", adm_bag.meta.serial, granted
-    );
-
-  a_adm_last_written :
-  assert property (adm_go && (adm_bag.feature == adm_bag.meta.last_feature) |->
-      (written_ahead < SERIAL_W'(4)))
-  else
-    $error(
-        "fsh_rob_win_chk: last bag of serial %0d admitted with %0d written",
-        adm_bag.meta.serial,
-        written
-    );
+  else $error("fsh_rob_win_chk: bag of serial %0d admitted with %0d granted", adm_serial, granted);
 
   a_adm_idle_accs :
   assert property (adm_go && !adm_empty |-> ((acc_pick_mask & acc_held) == '0) && ($countones(
       acc_pick_mask
-  ) == int'(pool_chunks(
-      adm_bag.meta.dim
-  ))))
+  ) == int'(adm_chunks)))
   else $error("fsh_rob_win_chk: accumulators %b given with %b busy", acc_pick_mask, acc_held);
 
   a_adm_multiplier :
   assert property (adm_go |->
-      !((adm_bag.mode == MODE_MEAN) && |(acc_held & acc_wsum_q)) &&
-      !((adm_bag.mode == MODE_WSUM) && |(acc_held & acc_mean_q)))
+      !((adm_mode == MODE_MEAN) && |(acc_held & acc_wsum_q)) &&
+      !((adm_mode == MODE_WSUM) && |(acc_held & acc_mean_q)))
   else $error("fsh_rob_win_chk: multiplier shared by mean and weighted-sum bags");
 
+  // Accumulator frees
+  a_free_busy :
+  assert property ((acc_done_q & ~acc_busy_q) == '0)
+  else $error("fsh_rob_win_chk: accumulators %b freed while idle", acc_done_q & ~acc_busy_q);
+
   // Release and insertion
+  a_final_written :
+  assert property (rel_go && rel_final |-> (written_ahead < SERIAL_W'(4)))
+  else
+    $error("fsh_rob_win_chk: sample of serial %0d completed with %0d written", rel_serial, written);
+
   a_rel_admitted :
   assert property ((rel_req & ~(slot_valid_q & slot_admitted_q)) == '0)
   else $error("fsh_rob_win_chk: release from a bag outside the window");
@@ -79,14 +81,21 @@ bind fsh_rob_win fsh_rob_win_chk u_fsh_rob_win_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .adm_go         (adm_go),
-    .adm_bag        (adm_bag),
+    .adm_serial     (adm_serial),
+    .adm_mode       (adm_mode),
     .adm_empty      (adm_empty),
+    .adm_chunks     (adm_chunks),
+    .acc_busy_q     (acc_busy_q),
+    .acc_done_q     (acc_done_q),
     .acc_held       (acc_held),
     .acc_pick_mask  (acc_pick_mask),
     .acc_mean_q     (acc_mean_q),
     .acc_wsum_q     (acc_wsum_q),
     .granted        (granted),
     .written        (written),
+    .rel_go         (rel_go),
+    .rel_final      (head_final[rel_slot]),
+    .rel_serial     (rel_bag.meta.serial),
     .rel_req        (rel_req),
     .slot_admitted_q(slot_admitted_q),
     .slot_valid_q   (slot_valid_q),

@@ -15,6 +15,7 @@ module tb_pool;
   localparam int STALL_LIMIT = 5000;
   localparam int DRAIN_CYCLES = 40;
   localparam int REPORT_CHUNKS = 1000;
+  localparam int MEAN_SLOT = FP_MUL_STAGES + FP_ADD_STAGES + 1;
 
   typedef struct {
     int sample;
@@ -43,6 +44,8 @@ module tb_pool;
     int bag;
     int next;
     int pieces[$];
+    int last_index[CHUNKS_MAX];
+    int half_issued[CHUNKS_MAX];
   endclass
 
   logic clk = 1'b0;
@@ -52,7 +55,6 @@ module tb_pool;
   logic pool_pipe_en;
   logic deq_pool_valid;
   dpiece_t deq_pool_piece;
-  logic [NUM_ACC-1:0] pool_rob_acc_free;
   logic pool_spad_valid;
   logic spad_pool_ready;
   pvec_t pool_spad_vec;
@@ -70,15 +72,14 @@ module tb_pool;
   );
 
   fsh_pool u_pool (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .deq_pool_valid   (deq_pool_valid),
-      .deq_pool_piece   (deq_pool_piece),
-      .pool_pipe_en     (pool_pipe_en),
-      .pool_rob_acc_free(pool_rob_acc_free),
-      .pool_spad_valid  (pool_spad_valid),
-      .spad_pool_ready  (spad_pool_ready),
-      .pool_spad_vec    (pool_spad_vec)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .deq_pool_valid (deq_pool_valid),
+      .deq_pool_piece (deq_pool_piece),
+      .pool_pipe_en   (pool_pipe_en),
+      .pool_spad_valid(pool_spad_valid),
+      .spad_pool_ready(spad_pool_ready),
+      .pool_spad_vec  (pool_spad_vec)
   );
 
   // Test data
@@ -105,11 +106,13 @@ module tb_pool;
   int rr_next;
   int acc_owner[NUM_ACC];
   longint last_stamp[NUM_ACC][HALVES];
+  int last_bag[NUM_ACC][HALVES];
+  bit last_handover[NUM_ACC][HALVES];
+  longint mean_stamps[$];
   longint stamp;
   int acc_of[];
   int chunks_seen[];
   bit chunk_seen[];
-  logic [NUM_ACC-1:0] expect_free;
 
   // Expected dequantizer output, in release order
   pctl_t deq_ctl_q[$];
@@ -134,6 +137,12 @@ module tb_pool;
   int empty_by_mode[3];
   int poisoned_bags;
   int deq_checked;
+  int handover_exact;
+  int handover_runs;
+  int handover_by_mode[3];
+  int handover_early;
+  int split_halves;
+  int mean_neighbours;
 
   function automatic void error(string message);
     errors++;
@@ -301,6 +310,12 @@ module tb_pool;
         end
       end
     end
+
+    // Find the last piece into each accumulator, which frees it
+    foreach (entry.pieces[i]) begin
+      if (entry.pieces[i] >= 0) entry.last_index[(entry.pieces[i]%16)/2] = i;
+    end
+    foreach (entry.half_issued[c]) entry.half_issued[c] = -1;
     return entry;
   endfunction
 
@@ -331,6 +346,11 @@ module tb_pool;
           stamp - last_stamp[acc][h] < FP_ADD_STAGES) begin
         return 1'b0;
       end
+    end
+
+    // Keep weighted terms off the multiplier slot of a finished mean chunk
+    if (bags[entry.bag].mode == MODE_WSUM) begin
+      foreach (mean_stamps[i]) if (stamp - mean_stamps[i] == MEAN_SLOT) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -462,6 +482,58 @@ module tb_pool;
     pending_next++;
   endfunction
 
+  // Record a released piece and free its accumulator after the bag's last piece into it
+  function automatic void note_release(window_entry entry, int row, int chunk, int half);
+    int b = entry.bag;
+    int acc = acc_of[b*CHUNKS_MAX+chunk];
+    bit last = entry.next == entry.last_index[chunk];
+    bit early = 1'b0;
+    bit two_halves = bags[b].fmt == FMT_FP32 && bags[b].dim >= 4 * chunk + 2;
+
+    // Count handovers of each accumulator half to the next bag
+    for (int h = 0; h < HALVES; h++) begin
+      int previous = last_bag[acc][h];
+      bit handover = row == 0 && previous >= 0 && previous != b;
+      if (bags[b].fmt != FMT_FP32 || h == half) begin
+        bit exact = stamp - last_stamp[acc][h] == FP_ADD_STAGES;
+        if (exact) exact_spacing++;
+        if (handover && exact) begin
+          handover_exact++;
+          handover_by_mode[bags[previous].mode]++;
+          if (last_handover[acc][h]) handover_runs++;
+        end
+        last_handover[acc][h] = handover && exact;
+        last_stamp[acc][h] = stamp;
+        last_bag[acc][h] = b;
+      end else if (handover && stamp - last_stamp[acc][h] < FP_ADD_STAGES) begin
+        early = 1'b1;
+      end
+    end
+    if (early) handover_early++;
+
+    // Note the last-row halves of an FP32 chunk that other pieces split apart
+    if (two_halves && row == bags[b].rows - 1) begin
+      if (entry.half_issued[chunk] < 0) entry.half_issued[chunk] = pieces_issued;
+      else if (pieces_issued - entry.half_issued[chunk] > 1) split_halves++;
+    end
+
+    // Track the multiplier slots of finished mean chunks
+    while (mean_stamps.size() != 0 && stamp - mean_stamps[0] > MEAN_SLOT + 1) begin
+      void'(mean_stamps.pop_front());
+    end
+    if (bags[b].mode == MODE_WSUM) begin
+      foreach (mean_stamps[i]) begin
+        if (stamp - mean_stamps[i] == MEAN_SLOT - 1 || stamp - mean_stamps[i] == MEAN_SLOT + 1) begin
+          mean_neighbours++;
+          break;
+        end
+      end
+    end
+    if (last && bags[b].mode == MODE_MEAN) mean_stamps.push_back(stamp);
+
+    if (last) acc_owner[acc] = -1;
+  endfunction
+
   // Pick the next piece round robin, or leave a bubble
   task automatic release_piece();
     rel_t piece;
@@ -495,15 +567,7 @@ module tb_pool;
       int half;
       piece = make_piece(entry, expect_data, expect_mask);
       decode(entry.pieces[entry.next], bags[entry.bag].chunks, row, chunk, half);
-      if (row >= 0) begin
-        int acc = acc_of[entry.bag*CHUNKS_MAX+chunk];
-        for (int h = 0; h < HALVES; h++) begin
-          if (bags[entry.bag].fmt != FMT_FP32 || h == half) begin
-            if (stamp - last_stamp[acc][h] == FP_ADD_STAGES) exact_spacing++;
-            last_stamp[acc][h] = stamp;
-          end
-        end
-      end
+      if (row >= 0) note_release(entry, row, chunk, half);
       recent_bags[0] = (row >= 0) ? entry.bag : -1;
       distinct = 0;
       for (int i = 0; i < 4; i++) begin
@@ -633,11 +697,7 @@ module tb_pool;
     if (c == bags[b].chunks - 1) begin
       if (chunks_seen[b] != bags[b].chunks)
         error($sformatf("%s: last chunk came early", bag_name(b)));
-      if (bags[b].rows > 0) begin
-        for (int k = 0; k < bags[b].chunks; k++) expect_free[acc_of[b*CHUNKS_MAX+k]] = 1'b1;
-      end else begin
-        empty_by_mode[bags[b].mode]++;
-      end
+      if (bags[b].rows == 0) empty_by_mode[bags[b].mode]++;
       if (bags[b].poison || chunk_poison[index]) poisoned_bags++;
     end
     if (chunks_seen[b] == bags[b].chunks) bags_done++;
@@ -672,13 +732,6 @@ module tb_pool;
   // One clock edge of the release model and the monitors
   task automatic step();
     logic en = pool_pipe_en;
-
-    // Accumulator frees follow the last chunk by one cycle
-    if (pool_rob_acc_free != expect_free) begin
-      error($sformatf("accumulator free %b, expected %b", pool_rob_acc_free, expect_free));
-    end
-    for (int a = 0; a < NUM_ACC; a++) if (pool_rob_acc_free[a]) acc_owner[a] = -1;
-    expect_free = '0;
 
     if (pool_spad_valid && spad_pool_ready) check_chunk();
     if (deq_pool_valid && en) check_deq();
@@ -726,8 +779,8 @@ module tb_pool;
     chunk_seen = new[chunk_data.size()];
     foreach (acc_owner[a]) acc_owner[a] = -1;
     foreach (last_stamp[a, h]) last_stamp[a][h] = -100;
+    foreach (last_bag[a, h]) last_bag[a][h] = -1;
     foreach (recent_bags[i]) recent_bags[i] = -1;
-    expect_free = '0;
 
     rst_n = 1'b0;
     rob_deq_valid = 1'b0;
@@ -772,11 +825,25 @@ module tb_pool;
     $display("pool: %0d pieces at the minimum spacing, %0d poisoned bags, empty bags %0d/%0d/%0d",
              exact_spacing, poisoned_bags, empty_by_mode[MODE_SUM], empty_by_mode[MODE_MEAN],
              empty_by_mode[MODE_WSUM]);
+    $display(
+        "pool: %0d handovers at the minimum spacing (%0d/%0d/%0d from sum/mean/weighted), %0d in runs",
+        handover_exact, handover_by_mode[MODE_SUM], handover_by_mode[MODE_MEAN],
+        handover_by_mode[MODE_WSUM], handover_runs);
+    $display("pool: %0d FP32 first rows beside the other half's last piece, %0d split last rows",
+             handover_early, split_halves);
+    $display("pool: %0d weighted pieces one cycle off a mean chunk's multiplier slot",
+             mean_neighbours);
     require(max_distinct[1] == 4, "four bags interleaved at D up to 64");
     require(max_distinct[2] >= 2, "two bags interleaved at D up to 128");
     require(exact_spacing > 0, "pieces at the minimum spacing");
     require(stall_cycles > 0, "stalls of the common enable");
     require(poisoned_bags > 0, "poisoned bags");
+    for (int m = 0; m < 3; m++)
+    require(handover_by_mode[m] > 0, $sformatf("handover at the minimum spacing from mode %0d", m));
+    require(handover_runs > 0, "consecutive handovers of one accumulator at the minimum spacing");
+    require(handover_early > 0, "FP32 first row beside the other half's last piece");
+    require(split_halves > 0, "FP32 last-row halves split by other pieces");
+    require(mean_neighbours > 0, "weighted piece next to a mean multiplier slot");
     for (int m = 0; m < 3; m++)
     require(empty_by_mode[m] > 0, $sformatf("empty bag in mode %0d", m));
     for (int f = 0; f < 5; f++) begin

@@ -66,7 +66,6 @@ module tb_rob;
   logic deq_valid;
   rel_t deq_piece;
   logic pipe_en_q;
-  logic [NUM_ACC-1:0] acc_free_q;
   logic [SERIAL_W-1:0] granted_out;
   logic [SERIAL_W-1:0] written_out;
   logic stray;
@@ -123,7 +122,6 @@ module tb_rob;
       .rob_deq_valid          (deq_valid),
       .rob_deq_piece          (deq_piece),
       .pool_pipe_en           (pipe_en_q),
-      .pool_rob_acc_free      (acc_free_q),
       .spad_rob_granted       (granted_out),
       .spad_rob_written       (written_out),
       .rob_cmd_stray          (stray),
@@ -159,7 +157,7 @@ module tb_rob;
   int pipe_stall_pct;
   int row_stall_pct;
   int bag_stall_pct;
-  int pool_lat;
+  int write_lat;
   int ia_lat;
   bit hold_grant;
   bit hold_written;
@@ -203,6 +201,7 @@ module tb_rob;
   int bag_of[longint];
   int sample_bags[int];
   int sample_done[int];
+  int sample_released[int];
   int next_sample = 0;
   int next_job = 0;
   bit err_beat[longint];
@@ -288,6 +287,7 @@ module tb_rob;
     if (!sample_bags.exists(sample)) begin
       sample_bags[sample] = 0;
       sample_done[sample] = 0;
+      sample_released[sample] = 0;
     end
     sample_bags[sample] = sample_bags[sample] + 1;
     for (int r = 0; r < nrows; r++) begin
@@ -409,36 +409,47 @@ module tb_rob;
     end
   end
 
-  // Control read requesters
+  // Control read requesters, bursts on one tag return in issue order
   typedef struct {
-    bit live;
     longint unsigned addr;
     int len;
     int got;
   } ctl_s;
 
-  ctl_s ctl_rd[4][CTL_TAGS];
+  typedef struct {
+    int tag;
+    longint unsigned addr;
+    int len;
+  } ctl_dir_s;
+
+  ctl_s ctl_rd[4][CTL_TAGS][$];
+  ctl_dir_s ctl_dir[4][$];
   int ctl_issued = 0;
   int ctl_done = 0;
   int ctl_next_tag[4];
 
-  function automatic creq_t make_creq(int req, int tag);
+  function automatic creq_t make_creq(int req, int tag, longint unsigned addr, int len);
     creq_t c;
+    ctl_s  rd;
+    c.tag   = CTRL_TAG_W'(tag);
+    c.addr  = ADDR_W'(addr);
+    c.len   = AXI_LEN_W'(len);
+    rd.addr = addr;
+    rd.len  = len;
+    rd.got  = 0;
+    ctl_rd[req][tag].push_back(rd);
+    ctl_issued++;
+    return c;
+  endfunction
+
+  function automatic creq_t random_creq(int req, int tag);
     longint unsigned page;
     int start;
     int len;
-    page = 64'h30_0000_0000 + longint'($urandom_range(0, 255)) * 4096;
+    page  = 64'h30_0000_0000 + longint'($urandom_range(0, 255)) * 4096;
     start = $urandom_range(0, 63);
-    len = $urandom_range(0, ((63 - start) < 15) ? (63 - start) : 15);
-    c.tag = CTRL_TAG_W'(tag);
-    c.addr = ADDR_W'(page + longint'(start) * 64);
-    c.len = AXI_LEN_W'(len);
-    ctl_rd[req][tag].live = 1'b1;
-    ctl_rd[req][tag].addr = page + longint'(start) * 64;
-    ctl_rd[req][tag].len = len;
-    ctl_rd[req][tag].got = 0;
-    ctl_issued++;
-    return c;
+    len   = $urandom_range(0, ((63 - start) < 15) ? (63 - start) : 15);
+    return make_creq(req, tag, page + longint'(start) * 64, len);
   endfunction
 
   always @(posedge clk) begin
@@ -453,11 +464,21 @@ module tb_rob;
         rdy = (req == 0) ? issue_cmd_creq_ready : issue_idx_creq_ready[req-1];
         if (!v || rdy) begin
           int tag;
+          bit go;
+          creq_t c;
           tag = ctl_next_tag[req];
-          if (($urandom_range(0, 999) < ctl_pct) && !ctl_rd[req][tag].live) begin
-            creq_t c;
-            c = make_creq(req, tag);
+          go  = 1'b0;
+          if (ctl_dir[req].size() > 0) begin
+            ctl_dir_s dr;
+            dr = ctl_dir[req].pop_front();
+            c  = make_creq(req, dr.tag, dr.addr, dr.len);
+            go = 1'b1;
+          end else if (($urandom_range(0, 999) < ctl_pct) && (ctl_rd[req][tag].size() == 0)) begin
+            c = random_creq(req, tag);
             ctl_next_tag[req] = (tag + 1) % CTL_TAGS;
+            go = 1'b1;
+          end
+          if (go) begin
             if (req == 0) begin
               cmd_creq_valid_q <= 1'b1;
               cmd_creq_q <= c;
@@ -479,19 +500,19 @@ module tb_rob;
         int tag;
         req = int'(ctl_resp.requester);
         tag = int'(ctl_resp.tag);
-        if (!ctl_rd[req][tag].live) begin
+        if (ctl_rd[req][tag].size() == 0) begin
           fail($sformatf("control response for idle requester %0d tag %0d", req, tag));
         end else begin
           longint unsigned beat;
-          beat = ctl_rd[req][tag].addr / BEAT_BYTES + longint'(ctl_rd[req][tag].got);
+          beat = ctl_rd[req][tag][0].addr / BEAT_BYTES + longint'(ctl_rd[req][tag][0].got);
           if (ctl_resp.data !== mem_beat(beat)) fail("control response data");
           if (ctl_resp.err !== err_beat.exists(beat)) fail("control response error flag");
-          if (ctl_resp.last !== (ctl_rd[req][tag].got == ctl_rd[req][tag].len)) begin
-            fail("control response last flag");
+          if (ctl_resp.last !== (ctl_rd[req][tag][0].got == ctl_rd[req][tag][0].len)) begin
+            fail($sformatf("control response last flag, requester %0d tag %0d", req, tag));
           end
-          ctl_rd[req][tag].got++;
+          ctl_rd[req][tag][0].got++;
           if (ctl_resp.last) begin
-            ctl_rd[req][tag].live = 1'b0;
+            void'(ctl_rd[req][tag].pop_front());
             ctl_done++;
           end
         end
@@ -509,6 +530,8 @@ module tb_rob;
   } burst_s;
 
   burst_s mq[P][$];
+  int ctl_shared = 0;
+  int ctl_depth_max = 0;
   int strays_sent = 0;
   int strays_seen = 0;
   int both_last = 0;
@@ -534,8 +557,15 @@ module tb_rob;
           int extra;
           ar_count++;
           foreach (mq[p][i]) begin
-            if (mq[p][i].id == arid[p])
+            if ((mq[p][i].id == arid[p]) && !arid[p][AXI_ID_W-1])
               fail($sformatf("port %0d ID %0h reissued while live", p, arid[p]));
+          end
+          if (arid[p][AXI_ID_W-1]) begin
+            int depth;
+            depth = 1;
+            foreach (mq[p][i]) if (mq[p][i].id == arid[p]) depth++;
+            if (depth > 1) ctl_shared++;
+            if (depth > ctl_depth_max) ctl_depth_max = depth;
           end
           b.id   = arid[p];
           b.beat = araddr[p] / BEAT_BYTES;
@@ -554,11 +584,14 @@ module tb_rob;
         end
         arready_q[p] <= ($urandom_range(0, 99) >= ar_stall_pct);
 
-        // Return one beat of a random ready burst
+        // Return one beat of a random ready burst, the oldest of its ID
         n = 0;
         pick = -1;
         foreach (mq[p][i]) begin
-          if (mq[p][i].ready <= cycle) begin
+          bit older;
+          older = 1'b0;
+          for (int j = 0; j < i; j++) if (mq[p][j].id == mq[p][i].id) older = 1'b1;
+          if ((mq[p][i].ready <= cycle) && !older) begin
             n++;
             if ($urandom_range(1, n) == 1) pick = i;
           end
@@ -581,7 +614,7 @@ module tb_rob;
           busy = (arvalid[p] && (arid[p] == id));
           foreach (mq[p][i]) if (mq[p][i].id == id) busy = 1'b1;
           if (id[AXI_ID_W-1] && (p == 0) &&
-              ctl_rd[id[CTRL_REQ_W+CTRL_TAG_W-1:CTRL_TAG_W]][id[CTRL_TAG_W-1:0]].live) begin
+              (ctl_rd[id[CTRL_REQ_W+CTRL_TAG_W-1:CTRL_TAG_W]][id[CTRL_TAG_W-1:0]].size() != 0)) begin
             busy = 1'b1;
           end
           if (!busy) begin
@@ -608,6 +641,7 @@ module tb_rob;
   int written = 0;
   int acc_owner[NUM_ACC];
   longint last_take[NUM_ACC][2];
+  longint last_mean = -100;
   typedef struct {
     int bag;
     longint due;
@@ -663,9 +697,6 @@ module tb_rob;
 
     // Admission rules seen at release
     if (b.sample >= granted) fail($sformatf("bag %0d released before its sample owns a slot", bi));
-    if ((b.feature == b.last_feature) && (written < b.sample)) begin
-      fail($sformatf("last bag %0d released before earlier samples were written", bi));
-    end
     if (pc.meta.serial !== SERIAL_W'(b.sample))
       fail($sformatf("bag %0d serial %0d", bi, pc.meta.serial));
     if ((pc.fmt !== b.fmt) || (pc.mode !== b.mode) || (pc.recip !== b.recip) ||
@@ -738,6 +769,11 @@ module tb_rob;
                ));
         end
       end
+      if ((b.mode == MODE_WSUM) && (en_count - last_mean < ROB_MULT_DRAIN)) begin
+        fail($sformatf(
+             "weighted bag %0d released %0d cycles after a mean piece", bi, en_count - last_mean));
+      end
+      if (b.mode == MODE_MEAN) last_mean = en_count;
 
       // Spacing in enabled cycles
       for (int h = 0; h < 2; h++) begin
@@ -752,6 +788,11 @@ module tb_rob;
           end
           last_take[pc.acc][h] = en_count;
         end
+      end
+
+      // The last piece of the bag into an accumulator frees it
+      if ((r == b.row0 + b.rows - 1) && (!fp32 || (half == 1) || (p == np - 1))) begin
+        acc_owner[pc.acc] = -1;
       end
 
       // Data and scale of good rows
@@ -780,20 +821,25 @@ module tb_rob;
     bags[bi].next_piece++;
     if (bags[bi].next_piece == b.pieces) begin
       done_s dn;
+
+      // The piece that completes a sample waits for every earlier sample
+      sample_released[b.sample] = sample_released[b.sample] + 1;
+      if ((sample_released[b.sample] == sample_bags[b.sample]) && (written < b.sample)) begin
+        fail($sformatf(
+             "sample %0d completed by bag %0d before sample %0d was written", b.sample, bi, written
+             ));
+      end
       bags[bi].released = 1'b1;
       dn.bag = bi;
-      dn.due = en_count + longint'(pool_lat);
+      dn.due = en_count + longint'(write_lat);
       pool_q.push_back(dn);
     end
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pipe_en_q  <= 1'b0;
-      acc_free_q <= '0;
+      pipe_en_q <= 1'b0;
     end else begin
-      logic [NUM_ACC-1:0] frees;
-      frees = '0;
       if (pipe_en_q) begin
         en_count++;
         if (deq_valid) begin
@@ -804,21 +850,14 @@ module tb_rob;
         end
       end
 
-      // Finish bags after the pooling latency
+      // Write the vector of a bag after the pipeline latency
       while ((pool_q.size() > 0) && (pool_q[0].due <= en_count)) begin
         int bi;
         bi = pool_q[0].bag;
         void'(pool_q.pop_front());
-        for (int c = 0; c < 4; c++) begin
-          if (bags[bi].acc[c] >= 0) begin
-            frees[bags[bi].acc[c]] = 1'b1;
-            acc_owner[bags[bi].acc[c]] = -1;
-          end
-        end
         bags[bi].written = 1'b1;
         sample_done[bags[bi].sample] = sample_done[bags[bi].sample] + 1;
       end
-      acc_free_q <= frees;
 
       // Samples complete in order, then free their slot later
       while (!hold_written && sample_bags.exists(
@@ -836,9 +875,11 @@ module tb_rob;
     end
   end
 
-  // White-box coverage of the full reorder buffer
+  // White-box coverage of the full reorder buffer, completion holds and the multiplier drain
   int entries_full = 0;
   int data_full = 0;
+  int final_held = 0;
+  int drain_waits = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -846,6 +887,10 @@ module tb_rob;
       for (int p = 0; p < P; p++) begin
         if (u_issue.data_credit_q[p] < ROW_BEATS_MAX) data_full++;
       end
+      if (u_rob.u_win.head_held != '0) final_held++;
+      if (u_rob.u_win.adm_cand && (u_rob.u_win.adm_mode == MODE_WSUM) &&
+          (u_rob.u_win.mean_drain_q != '0))
+        drain_waits++;
     end
   end
 
@@ -889,7 +934,7 @@ module tb_rob;
     pipe_stall_pct = 20;
     row_stall_pct = 10;
     bag_stall_pct = 10;
-    pool_lat = 12;
+    write_lat = DEQ_STAGES + POOL_STAGES;
     ia_lat = 30;
     hold_grant = 0;
     hold_written = 0;
@@ -1054,7 +1099,7 @@ module tb_rob;
     fmt_e fmts[];
     set_defaults();
     ia_lat = 400;
-    pool_lat = 40;
+    write_lat = 40;
     fmts = new[2];
     fmts[0] = FMT_INT8;
     fmts[1] = FMT_FP16;
@@ -1075,6 +1120,11 @@ module tb_rob;
       end
     join_none
     run_phase("admission", 100000);
+    $display(
+        "rob: cycles with a completing piece held: %0d, weighted bag waiting for the drain: %0d",
+        final_held, drain_waits);
+    if (final_held == 0) fail("no completing piece was held");
+    if (drain_waits == 0) fail("no weighted bag waited for the multiplier drain");
   endtask
 
   task automatic phase_starve(int d);
@@ -1113,11 +1163,57 @@ module tb_rob;
     run_phase("far_ahead", 100000);
   endtask
 
-  task automatic phase_throughput(int pool_latency);
+  task automatic phase_ctl_shared();
     fmt_e fmts[];
-    longint t0;
-    int p0;
-    real rate;
+    int shared0;
+    set_defaults();
+    ctl_pct = 100;
+    lat_base = 30;
+    lat_jitter = 30;
+    fmts = new[1];
+    fmts[0] = FMT_INT8;
+    shared0 = ctl_shared;
+    ctl_depth_max = 0;
+
+    // Table array split at 4 KB, two bursts on one command tag
+    for (int k = 0; k < 8; k++) begin
+      longint unsigned base;
+      base = 64'h38_0000_0000 + longint'(k) * 64'h1_0000;
+      ctl_dir[0].push_back('{tag: k, addr: base + 64'hf80, len: 1});
+      ctl_dir[0].push_back('{tag: k, addr: base + 64'h1000, len: 5});
+    end
+
+    // Three bursts on one index-stream tag
+    for (int k = 0; k < 8; k++) begin
+      longint unsigned base;
+      base = 64'h39_0000_0000 + longint'(k) * 64'h1_0000;
+      ctl_dir[2].push_back('{tag: 8 + k, addr: base + 64'h40, len: 3});
+      ctl_dir[2].push_back('{tag: 8 + k, addr: base + 64'h200, len: 0});
+      ctl_dir[2].push_back('{tag: 8 + k, addr: base + 64'hc00, len: 15});
+    end
+
+    // Row traffic alongside, and other tags until the shared ones have left
+    for (int s = 0; s < 6; s++)
+      add_sample(next_job % MAX_JOBS, s == 5, 3, MODE_SUM, 64, fmts, 2, 6, 0, 0);
+    next_job++;
+    fork
+      begin
+        while ((ctl_dir[0].size() != 0) || (ctl_dir[2].size() != 0)) @(posedge clk);
+        repeat (300) @(posedge clk);
+        ctl_pct = 0;
+      end
+    join_none
+    run_phase("ctl_shared", 50000);
+    $display("rob: %0d control bursts issued behind one on the same ID, at most %0d on one ID",
+             ctl_shared - shared0, ctl_depth_max);
+    if (ctl_depth_max < 3) fail("never three control bursts outstanding on one ID");
+  endtask
+
+  task automatic phase_throughput(string name, fmt_e fmt, int d, int f, int nrows, int samples,
+                                  int write_latency);
+    fmt_e fmts [];
+    int   p0;
+    real  rate;
     set_defaults();
     lat_base = 180;
     lat_jitter = 40;
@@ -1125,22 +1221,35 @@ module tb_rob;
     pipe_stall_pct = 0;
     row_stall_pct = 0;
     bag_stall_pct = 0;
-    pool_lat = pool_latency;
+    write_lat = write_latency;
     ia_lat = 20;
     fmts = new[1];
-    fmts[0] = FMT_BF16;
-    for (int s = 0; s < 48; s++)
-      add_sample(next_job % MAX_JOBS, s == 47, 3, MODE_SUM, 128, fmts, 32, 32, 0, 0);
+    fmts[0] = fmt;
+    for (int s = 0; s < samples; s++)
+      add_sample(next_job % MAX_JOBS, s == samples - 1, f, MODE_SUM, d, fmts, nrows, nrows, 0, 0);
     next_job++;
     first_piece = -1;
     p0 = pieces_seen;
-    run_phase($sformatf("throughput_pool%0d", pool_latency), 100000);
+    run_phase(name, 100000);
     rate = real'(pieces_seen - p0) / real'(last_piece_cycle - first_piece + 1);
-    $display(
-        "rob: BF16 D=128 release throughput %.3f pieces a cycle with %0d-cycle pooling latency",
-        rate, pool_latency);
-    if (rate < 0.9) fail($sformatf("release throughput %.3f below 0.9", rate));
+    $display("rob: %s, %s D=%0d, %0d rows a bag: %.3f pieces a cycle with %0d-cycle write latency",
+             name, fmt.name(), d, nrows, rate, write_latency);
+    if (rate < 0.9) fail($sformatf("%s release throughput %.3f below 0.9", name, rate));
   endtask
+
+  // Phases named in a comma-separated list, or every one but the throughput runs
+  function automatic bit want(string list, string name);
+    int start;
+    if ((list == "all") && (name.substr(0, 9) != "throughput")) return 1'b1;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if ((i == list.len()) || (list[i] == ",")) begin
+        if (list.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Sequence
   initial begin
@@ -1161,24 +1270,29 @@ module tb_rob;
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
-    if ((phases == "all") || (phases == "mixed")) phase_mixed(300);
-    if (phases == "all") begin
-      phase_split();
-      phase_int8_d16();
-      phase_slverr_last();
-      phase_full();
+    if (want(phases, "mixed")) phase_mixed(300);
+    if (want(phases, "ctl_shared")) phase_ctl_shared();
+    if (want(phases, "split")) phase_split();
+    if (want(phases, "int8_d16")) phase_int8_d16();
+    if (want(phases, "slverr_last")) phase_slverr_last();
+    if (want(phases, "full")) phase_full();
+    if (want(phases, "rate")) begin
       phase_rate("rate_int8_d64", FMT_INT8, 64, 5, 60, 0.9);
       phase_rate("rate_bf16_d128", FMT_BF16, 128, 3, 120, 0.9);
       phase_rate("rate_fp32_d16", FMT_FP32, 16, 2, 60, 0.2);
-      phase_admission();
+    end
+    if (want(phases, "admission")) phase_admission();
+    if (want(phases, "starve")) begin
       phase_starve(16);
       phase_starve(256);
-      phase_far_ahead();
     end
-    if (phases == "throughput") begin
+    if (want(phases, "far_ahead")) phase_far_ahead();
+    if (want(phases, "throughput") || want(phases, "throughput_short")) begin
       int lat;
-      if (!$value$plusargs("pool_lat=%d", lat)) lat = 12;
-      phase_throughput(lat);
+      if (!$value$plusargs("write_lat=%d", lat)) lat = DEQ_STAGES + POOL_STAGES;
+      if (want(phases, "throughput")) phase_throughput("throughput", FMT_BF16, 128, 3, 32, 48, lat);
+      if (want(phases, "throughput_short"))
+        phase_throughput("throughput_short", FMT_BF16, 128, 16, 4, 24, lat);
     end
     if (strays_sent != strays_seen)
       fail($sformatf("%0d strays sent, %0d flagged", strays_sent, strays_seen));

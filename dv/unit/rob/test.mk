@@ -5,15 +5,15 @@ TESTS += rob rob_gather
 ROB_DIR    := dv/unit/rob
 ROB_BUILD  := $(BUILD)/rob
 ROB_RTL    := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_rr_arb.sv \
-              rtl/fsh_ram_1r1w.sv rtl/fsh_issue.sv rtl/fsh_rob_rport.sv rtl/fsh_rob_win.sv \
-              rtl/fsh_rob.sv
+              rtl/fsh_ram_1r1w.sv rtl/fsh_issue.sv rtl/fsh_rob_rport.sv rtl/fsh_rob_bagq.sv \
+              rtl/fsh_rob_win.sv rtl/fsh_rob.sv
 ROB_CHK    := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_rr_arb_chk.sv \
               dv/chk/fsh_ram_1r1w_chk.sv dv/chk/fsh_issue_chk.sv dv/chk/fsh_rob_chk.sv \
               dv/chk/fsh_rob_win_chk.sv
 ROB_TB     := $(ROB_DIR)/tb_rob.sv
 # Build name, parameters, then seed:phases runs
 ROB_CONFIGS := two:-GNUM_RD_PORTS=2:-GIDS_PER_PORT=64:1=all:2=mixed \
-               one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed
+               one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed,ctl_shared
 
 .PHONY: test-rob
 test-rob:
@@ -40,8 +40,8 @@ test-rob:
 	done
 	@echo "PASS rob"
 
-# Release throughput at BF16 D = 128, 32 rows a bag, 200-cycle memory latency
-ROB_POOL_LAT := 12
+# Release throughput at BF16 D = 128 with long and short bags, 200-cycle memory latency
+ROB_WRITE_LAT := 20
 
 .PHONY: test-rob_gather
 test-rob_gather:
@@ -51,9 +51,9 @@ test-rob_gather:
 	  -Mdir $(BUILD)/rob_gather/obj -o tb_rob $(ROB_RTL) $(ROB_CHK) $(ROB_TB) \
 	  > $(BUILD)/rob_gather/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/rob_gather/build.log; echo "FAIL rob_gather: build"; exit 1; }
-	@echo "rob_gather: running seed 4, pooling latency $(ROB_POOL_LAT)"
-	@{ $(BUILD)/rob_gather/obj/tb_rob $(VLT_RUN) +verilator+seed+4 +seed=4 +phases=throughput \
-	    +pool_lat=$(ROB_POOL_LAT); echo $$? > $(BUILD)/rob_gather/run.rc; } 2>&1 | \
+	@echo "rob_gather: running seed 4, write latency $(ROB_WRITE_LAT)"
+	@{ $(BUILD)/rob_gather/obj/tb_rob $(VLT_RUN) +verilator+seed+4 +seed=4 +phases=throughput,throughput_short \
+	    +write_lat=$(ROB_WRITE_LAT); echo $$? > $(BUILD)/rob_gather/run.rc; } 2>&1 | \
 	  tee $(BUILD)/rob_gather/run.log
 	@if [ "$$(cat $(BUILD)/rob_gather/run.rc)" != 0 ] || ! grep -q '^PASS rob' $(BUILD)/rob_gather/run.log || \
 	    grep -q '%Error' $(BUILD)/rob_gather/run.log; then echo "FAIL rob_gather"; exit 1; fi
