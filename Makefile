@@ -13,7 +13,7 @@ VLT_RUN   := +verilator+rand+reset+2
 
 TESTS :=
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab mutants clean
 all: lint test elab
 
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
@@ -64,6 +64,12 @@ elab: $(RTL_FILES) syn/elab.ys
 	@echo "elab: yosys read_slang and structural checks"
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: PASS"
+
+# Mutants join as each unit's own tests pass; the table names the test per row
+MUTANT_TESTS := cmd idx rob pool spad ia flat ow
+
+mutants:
+	@PYTHON=$(PYTHON) BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -12,20 +12,22 @@ seed=${2:-1}
 table=dv/mutants/table.tsv
 units="cmd idx issue rob deq pool spad ia flat ow"
 
-# Fixed operator list: pattern, replacement
+# Fixed operator list: pattern@replacement, tried in this order
 operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' || | && '
-  ' < | <= '
-  ' > | >= '
-  ' + | - '
-  " 1'b1| 1'b0"
-  " 1'b0| 1'b1"
-  " '1| '0"
-  '!| '
-  ' & | | '
+  ' == @ != '
+  ' != @ == '
+  ' && @ || '
+  ' || @ && '
+  ' < @ <= '
+  ' > @ >= '
+  ' + @ - '
+  " 1'b1@ 1'b0"
+  " 1'b0@ 1'b1"
+  " '1@ '0"
+  " '0@ '1"
+  ' & @ | '
+  ' | @ & '
+  '!@'
 )
 
 control_re='valid|ready|state|count|ptr|free|last|first|full|empty|grant|credit|busy|stall|_en|done|start'
@@ -37,17 +39,27 @@ candidates=$(mktemp)
 for unit in $units; do
   for file in rtl/fsh_"$unit".sv rtl/fsh_"$unit"_*.sv; do
     [ -f "$file" ] || continue
-    grep -n -E "(==|!=|&&|\|\||<|>| \+ |1'b[01]|'[01]|!| & | \| )" "$file" |
-      grep -v -E '^\s*[0-9]+:\s*(//|import|localparam|parameter|input|output|logic|typedef)' |
-      grep -v -E '^[0-9]+:.*\$(display|error|fatal)' |
+    # Lines where an operator applies, leaving out declarations, loop headers and resets
+    grep -n -E "( == | != | && | \|\| | < | > | \+ | 1'b[01]| '[01]| & | \| |!)" "$file" |
+      grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|input|output|logic|typedef|for )' |
+      grep -v -E '^[0-9]+:.*(\$(display|error|fatal)|rst_n)' |
       while IFS= read -r hit; do
         line=${hit%%:*}
         text=${hit#*:}
         if grep -q -E "$control_re" <<<"$text"; then kind=control; else kind=data; fi
         printf '%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$kind"
-      done
+      done || true
   done
 done > "$candidates"
+
+# The issuer is tested with the reorder buffer, the dequantizer with the pooling unit
+unit_test() {
+  case $1 in
+    issue) echo rob ;;
+    deq) echo pool ;;
+    *) echo "$1" ;;
+  esac
+}
 
 pick() {
   local unit=$1 kind=$2 n=$3
@@ -65,12 +77,12 @@ for unit in $units; do
 done | while IFS=$'\t' read -r unit file line kind; do
   text=$(sed -n "${line}p" "$file")
   for op in "${operators[@]}"; do
-    from=${op%%|*}
-    to=${op#*|}
+    from=${op%%@*}
+    to=${op#*@}
     if [[ "$text" == *"$from"* ]]; then
       new=${text/"$from"/"$to"}
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "m$next_id" "$file" "$line" "$kind" \
-        "$text" "$new" "test-$unit" >> "$table"
+        "$text" "$new" "test-$(unit_test "$unit")" >> "$table"
       next_id=$((next_id + 1))
       break
     fi

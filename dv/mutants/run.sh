@@ -1,34 +1,30 @@
 #!/usr/bin/env bash
-# Run the mutants of the given units against their tests
+# Run the mutant table against the tests that must catch each row
 #
-# Usage: dv/mutants/run.sh UNIT...
-# Each mutant is applied to a copy of the sources in the build folder.
-# These are deliberate test bugs; none of them is ever applied to the product.
+# Usage: dv/mutants/run.sh TEST...   (test names without the test- prefix)
+# These are deliberate test bugs. Each one is applied to a copy of the
+# sources in the build folder and never to the product.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
 build=${BUILD:-build}/mutants
+jobs=${MUTANT_JOBS:-4}
 mkdir -p "$build"
 [ -f "$table" ] || { echo "mutants: table missing"; exit 1; }
-[ "$#" -gt 0 ] || { echo "mutants: no units given"; exit 1; }
+[ "$#" -gt 0 ] || { echo "mutants: no tests given"; exit 1; }
 
-survived=0
-ran=0
-while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = id ] && continue
-  unit=${test#test-}
-  case " $* " in *" $unit "*) ;; *) continue ;; esac
-
-  copy="$build/$id"
+# Apply one row to a fresh copy and run its test
+run_row() {
+  local id=$1 file=$2 line=$3 kind=$4 old=$5 new=$6 test=$7
+  local copy="$build/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$current" != "$old" ]; then
-    echo "mutants: $id line changed in $file:$line, row must be reviewed"
-    exit 1
+  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    echo "mutants: $id line $file:$line has changed" > "$build/$id.result"
+    return
   fi
   python3 - "$copy/$file" "$line" "$new" <<'PY'
 import sys
@@ -39,20 +35,41 @@ open(path, "w").write("\n".join(lines))
 PY
 
   if ! (cd "$copy" && slang -q --top fsh_top -f rtl/fsh.f) > "$copy/build.log" 2>&1; then
-    echo "mutants: $id does not build, row must leave the table"
-    exit 1
+    echo "mutants: $id does not build" > "$build/$id.result"
+    return
   fi
-
-  ran=$((ran + 1))
-  echo "mutants: $id ($kind) $file:$line against $test"
-  if make -C "$copy" --no-print-directory "$test" BUILD=build PYTHON="${PYTHON:-python3}" > "$copy/run.log" 2>&1; then
-    echo "mutants: $id SURVIVED"
-    survived=$((survived + 1))
+  if make -C "$copy" --no-print-directory "$test" BUILD=build PYTHON="${PYTHON:-python3}" \
+      > "$copy/run.log" 2>&1; then
+    echo "mutants: $id ($kind) $file:$line SURVIVED $test" > "$build/$id.result"
   else
-    echo "mutants: $id killed"
+    echo "mutants: $id ($kind) $file:$line killed by $test" > "$build/$id.result"
   fi
-done < "$table"
+}
 
-echo "mutants: $ran run, $survived survived"
-[ "$ran" -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
-[ "$survived" -eq 0 ]
+rm -f "$build"/*.result
+ids=()
+while IFS=$'\t' read -r id file line kind old new test; do
+  [ "$id" = id ] && continue
+  case " $* " in *" ${test#test-} "*) ;; *) continue ;; esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  echo "mutants: $id $file:$line against $test"
+  run_row "$id" "$file" "$line" "$kind" "$old" "$new" "$test" &
+  ids+=("$id")
+done < "$table"
+wait
+
+ran=0
+survived=0
+broken=0
+for id in "${ids[@]}"; do
+  result=$(cat "$build/$id.result" 2>/dev/null || echo "mutants: $id gave no result")
+  echo "$result"
+  case $result in
+    *killed*) ran=$((ran + 1)) ;;
+    *SURVIVED*) ran=$((ran + 1)); survived=$((survived + 1)) ;;
+    *) broken=$((broken + 1)) ;;
+  esac
+done
+
+echo "mutants: ${#ids[@]} rows, $ran run, $survived survived, $broken could not run"
+[ "${#ids[@]}" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
