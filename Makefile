@@ -20,7 +20,7 @@ include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 -include model/model.mk
 
 # Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal
-KNOWN_FAIL := top top-directed
+KNOWN_FAIL :=
 
 TEST_JOBS ?= 4
 

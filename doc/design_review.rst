@@ -5,8 +5,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below comes with the concrete case
 that breaks the plan, the change that was made, and the test or run that
-covers it. The last column says whether that test exists and passes on the
-design as it stands.
+covers it. The last column says whether that test passed on the design as it stands,
+in the test group named.
 
 .. list-table::
    :header-rows: 1
@@ -25,9 +25,10 @@ design as it stands.
      - Bags enter the release window in bag order and only once their sample
        owns a scratchpad slot. Slots go to samples in order. Accumulators are
        taken on admission.
-     - Top-level directed cases with the first rows of samples 0 and 1
-       delayed, at D = 16 and D = 256. Admission rule in the release model.
-     - not yet run
+     - ``starve_d16`` and ``starve_d256`` in ``test-top-directed``, the
+       starvation phase of ``test-rob``, and the admission rule in the
+       release model (``make model``).
+     - passes
    * - BF16, D = 128: a ready handshake from the adders back to the reorder
        buffer puts the whole release pipeline in every bag's recurrence and
        gives about 40% of the gather rate.
@@ -35,73 +36,72 @@ design as it stands.
      - The reorder buffer spaces two pieces for the same accumulator lanes
        by the adder depth. Release, dequantizer and pooling form one pipeline
        with a common enable, so spacing at release is spacing at the adders.
-     - Spacing assertion in the pooling checker in every test, the release
-       throughput measurement in the reorder buffer test, and the gather and
-       overlap measurements at the top level.
-     - not yet run
+     - Spacing assertion ``a_spacing`` in the pooling checker in every
+       top-level run, ``test-rob_gather`` (0.969 pieces a cycle), and
+       ``make measure-gather`` and ``make measure-overlap``.
+     - unit passes, top-level measurement open
    * - F = 2 after reset: the first tile reads features 2 to 15 that no
        sample wrote and reports ECC errors from random contents.
      - medium
      - Features at or above F are neither read nor checked and give zero
        operands.
-     - F = 2 and F = 17 jobs from random initial state checking that the ECC
-       counters stay zero, and the ECC injection tests.
-     - not yet run
+     - ``ecc_clean`` in ``test-top-directed`` and the F = 2 and F = 17 runs
+       and injection tests of ``test-spad``.
+     - passes
    * - F = 17, N = 16: the last diagonal tile holds only feature 16, so the
        last write comes a tile earlier and the latency formula breaks.
      - medium
      - Only tiles holding a pair are visited. T(F) is one less when
        F mod N = 1, and the formula uses (F - 2) mod N for the last row.
-     - Latency check at every F in the interaction array test (N = 16 and
-       N = 8) and in the top-level test.
-     - not yet run
+     - ``test-ia`` at every F for N = 16, 8 and 2, ``f_not_multiple_n16`` and
+       ``f_not_multiple_n8`` in ``test-top-directed``.
+     - passes
    * - The engine alone is reset with bursts outstanding. Stale beats fill a
        reused ID and stale B responses complete the next job early.
      - medium
      - The engine reset also resets the AXI subsystem on its ports. A stray
        response is dropped and sets ``PROTO_ERR``. ``STOP`` and ``IDLE`` let
        software quiesce first.
-     - Top-level reset in mid-traffic with the memories reset too, followed by
-       a job started in the first cycle after reset. Injected stray R and B
-       responses.
-     - not yet run
+     - ``reset_mid_traffic`` in ``test-top-directed`` and seed 2 of
+       ``test-top``, both with a register access in the first cycle after
+       reset, and injected stray R and B responses.
+     - passes
    * - A rejected job completes while the job before it still waits for 32
        write responses, and samples of two jobs pass each other at the start
        gate.
      - medium
      - Job ends travel through the write-response queue in order with the
        bursts. Samples start in order.
-     - Top-level case with a descriptor error behind a job whose write
-       responses are held back. Back-to-back jobs of different F and D.
-     - not yet run
+     - ``desc_err_behind_held_b``, ``d256_then_d64`` and ``d64_then_d256`` in
+       ``test-top-directed``.
+     - passes
    * - Back-to-back jobs at F = 64, D = 128, B = 1 wait for the table load and
        two dependent reads each, about 15% slower.
      - low
      - The index fetch table RAM has two halves.
-     - Back-to-back job case checking that the next job's first control read
-       is issued before the previous job's last row request.
-     - not yet run
+     - ``back_to_back_tables`` in ``test-top-directed`` and the rate run of
+       ``test-idx``.
+     - passes
    * - INT8 rows at D = 16 complete on both ports in one cycle while the
        issuer allocates and release reads. A single row-table RAM has too few
        write ports.
      - low
      - The row table is split by writer.
-     - Reorder buffer test with INT8 D = 16 rows completing on both ports in
-       the same cycle.
-     - not yet run
+     - Directed phase of ``test-rob`` (237 cycles with both ports
+       completing).
+     - passes
    * - Four jobs start while the completion queue has one free entry.
      - low
      - A job starts only when an entry is free after counting the jobs in
        flight.
-     - Command processor test that fills the queue without popping.
-     - not yet run
+     - ``test-cmd`` and ``cq_full`` in ``test-top-directed``.
+     - passes
    * - A decreasing offset pair gave a bag that was both empty (+0.0) and
        poisoned (NaN).
      - low
      - The bag is poisoned (NaN) and has no rows.
-     - Index fetch test and top-level case with a decreasing pair in sum and
-       mean mode.
-     - not yet run
+     - ``test-idx`` and ``empty_bag_mean`` in ``test-top-directed``.
+     - passes
    * - F = 2, D = 64: sample 1 finishes pooling while sample 0 still has 99
        rows to go. Its completing write is held at the start gate and stalls
        the release pipeline that sample 0 needs, so the engine hangs. D = 128
@@ -110,48 +110,49 @@ design as it stands.
      - The piece that completes a sample is released only after every vector
        of the earlier samples has been written, so the held write can never
        block rows that an earlier sample needs.
-     - Top-level case with a 100-row bag in sample 0 and a one-row bag in
-       sample 1 at D = 64 and D = 128, and the admission rule in the reorder
-       buffer test.
-     - not yet run
+     - ``long_bag_first_d64`` and ``long_bag_first_d128`` in
+       ``test-top-directed``, the completion hold in ``test-rob`` and the
+       release model.
+     - passes
    * - A mean job's last bag and a weighted job's first bags are open
        together and need the shared multiplier in the same cycle.
      - high
      - A mean bag is not admitted while a weighted bag is open, and the
        reverse. The pooling checker asserts that the multiplier is never
        wanted twice.
-     - Top-level case with a mean job followed by a weighted job at D = 64.
-     - not yet run
+     - ``mean_then_weighted`` in ``test-top-directed``, assertion
+       ``a_mul_shared`` in the pooling checker and ``a_mult_drain`` in the
+       reorder buffer checker.
+     - passes
    * - D changes between jobs. A window limit taken from one job's D lets
        bags of the other job take accumulators that are still in use.
      - high
      - The window limit is the count of free accumulators. A bag is admitted
        only when the C accumulators it needs are free.
-     - Top-level cases with D = 256 followed by D = 64, and the reverse.
-     - not yet run
+     - ``d256_then_d64`` and ``d64_then_d256`` in ``test-top-directed``.
+     - passes
    * - An offset beat returns DECERR with zero data. A bag bounded by it runs
        from 0 to 400,000, or beyond 2^60 with INT64 offsets, and the job
        never ends.
      - high
      - A bag that uses an offset from a failed read is poisoned and has no
        rows.
-     - Index fetch test with a failed offset beat returning zero data.
-     - not yet run
+     - ``test-idx`` and ``offset_decerr`` in ``test-top-directed``.
+     - passes
    * - BF16, D = 80: a 64-element piece of an unaligned row spans three
        beats. With two banks, beats 0 and 2 share a bank, so interleaved
        release delivers the piece a cycle late and breaks the spacing.
      - high
      - Each port's data store has four banks by beat address, and a row uses
        consecutive beat addresses, so three beats are read in one cycle.
-     - Pooling test with every granule offset, reorder buffer test with
-       unaligned rows, top-level random jobs with D not a multiple of 64.
-     - not yet run
+     - ``test-pool`` (every granule), ``test-rob``, and
+       ``bf16_d80_unaligned`` in ``test-top-directed``.
+     - passes
    * - A row error in sample 0 arrives after an index range error in
        sample 1 was found, so "first error" would depend on memory timing.
      - medium
      - The first error is that of the lowest sample, then the lowest
        feature, then the lowest code. ``WR_ERR`` is first only when no other
        error occurred.
-     - Top-level case with SLVERR on a sample 0 row and an out-of-range
-       index in sample 1.
-     - not yet run
+     - ``first_error_order`` in ``test-top-directed``.
+     - passes

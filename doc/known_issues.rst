@@ -2,9 +2,12 @@
 Known issues
 ============
 
-This list holds every failing test, missed target, feature not yet built
-and weakness found so far, one line each with its reason. A release has
-none of the data-corruption or hang entries.
+This list holds every failing test, missed or unmeasured target, feature
+not yet built and weakness found so far, one line each with its reason. A
+release has none of the data-corruption or hang entries.
+
+Targets and sign-off
+====================
 
 .. list-table::
    :header-rows: 1
@@ -12,6 +15,15 @@ none of the data-corruption or hang entries.
 
    * - Item
      - Reason
+   * - Gather target not yet measured at the top level after the release
+       changes
+     - ``make test-rob_gather`` measures 0.969 pieces a cycle at the
+       reorder buffer (target 0.90). ``make measure-gather`` measured 0.842
+       at the top level before accumulators were freed at release and has
+       not been rerun since.
+   * - Overlap target not measured
+     - ``make measure-overlap`` hung on the engine before the control-read
+       fix and has not been rerun since.
    * - ``make synth`` and ``make pnr`` do not exist yet
      - The full-size design has not been synthesized or timed. Every
        pipeline depth was set by estimate. Only the floating-point
@@ -22,11 +34,56 @@ none of the data-corruption or hang entries.
        Defining ``FSH_ASAP7_MACROS`` stops elaboration with an error.
    * - ``make coverage`` does not exist yet
      - Line, branch and cover-point coverage are not measured.
-   * - BF16 output rows leave at one beat every two cycles
-     - A BF16 beat needs two lines of the single-port output buffer, so the
-       writer reads every other cycle. The element rate equals that of FP32
-       rows. No target covers the write rate.
+   * - ``make formal`` is not in CI yet
+     - The SymbiYosys proofs of pair positions, latency and output-slot
+       ownership are being written in ``dv/formal``. The reorder buffer
+       proofs (single in-order release, no live ID reissued) are not
+       written.
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
    * - ECC errors are not in the reference model
      - Which codeword is written next depends on pooling completion order,
        which the specification leaves free, so top-level tests do not
        inject scratchpad errors. The scratchpad unit test covers them.
+   * - No top-level case for INT8 rows at D = 16 completing on both ports in
+       one cycle
+     - The reorder buffer test covers it (237 such cycles).
+   * - The carry into ``CYCLE_HI`` is tested by forcing the low counter
+     - A real carry takes 2^32 cycles.
+
+Performance and design weaknesses
+=================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - INT64 indices with short bags over many tables give about 0.6 row
+       requests a cycle
+     - Almost every bag needs a new index beat, and 16 index tags allow
+       about 16 beats per read latency. Per-table read-ahead would fix it.
+   * - Rows of one piece (FP32 up to D = 32, other formats up to D = 64)
+       release at about 0.64 rows a cycle with 200 cycles of latency
+     - The rate is bounded by 64 read IDs a port, not by the release
+       window.
+   * - BF16 output rows leave at one beat every two cycles
+     - A BF16 beat needs two lines of the single-port output buffer, so the
+       writer reads every other cycle. The element rate equals that of FP32
+       rows. No target covers the write rate.
+   * - The interaction array clocks every cycle
+     - When idle it is fed zero operands, so idle cycles still cost dynamic
+       power. No clock gating is built.
+   * - Nothing in the issuer limits outstanding bursts per control ID
+     - The reorder buffer counts up to seven per ID. The requesters stay
+       below that (a table array needs at most five), and a checker
+       assertion fires above it.
