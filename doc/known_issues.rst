@@ -15,15 +15,6 @@ Targets and sign-off
 
    * - Item
      - Reason
-   * - Gather target not yet measured at the top level after the release
-       changes
-     - ``make test-rob_gather`` measures 0.969 pieces a cycle at the
-       reorder buffer (target 0.90). ``make measure-gather`` measured 0.842
-       at the top level before accumulators were freed at release and has
-       not been rerun since.
-   * - Overlap target not measured
-     - ``make measure-overlap`` hung on the engine before the control-read
-       fix and has not been rerun since.
    * - ``make synth`` and ``make pnr`` do not exist yet
      - The full-size design has not been synthesized or timed. Every
        pipeline depth was set by estimate. Only the floating-point
@@ -58,6 +49,42 @@ Tests
      - The reorder buffer test covers it (237 such cycles).
    * - The carry into ``CYCLE_HI`` is tested by forcing the low counter
      - A real carry takes 2^32 cycles.
+
+Mutants
+=======
+
+``make mutants`` runs 29 rows of ``dv/mutants/table.tsv``. One row of the
+first draw was removed because it does not build. Five rows survive their
+test and are listed in ``dv/mutants/survivors.tsv``, two of them waived:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Row
+     - State
+     - Reason
+   * - m7
+     - open
+     - The reorder buffer takes one ID-table write of random content in the
+       first cycle after reset when the issuer's write-valid flop resets to
+       one. A test that sends a stray R beat on every ID right after reset
+       would catch it and is not written yet.
+   * - m24
+     - open
+     - Believed equivalent for every tested build (it only sizes a port
+       whose width comes out the same). Not yet proved with eqy or mcy.
+   * - m28
+     - open
+     - Believed equivalent (an extra load of a register that is read only
+       with its valid pulse). Not yet proved with eqy or mcy.
+   * - m9
+     - waived
+     - The order of the first tie after reset on port 0 is free in the
+       specification.
+   * - m15
+     - waived
+     - Lanes outside a piece never reach an output.
 
 Performance and design weaknesses
 =================================

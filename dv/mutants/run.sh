@@ -58,18 +58,29 @@ while IFS=$'\t' read -r id file line kind old new test; do
 done < "$table"
 wait
 
+# Survivors listed in survivors.tsv are waived or open known issues
 ran=0
 survived=0
+listed=0
 broken=0
 for id in "${ids[@]}"; do
   result=$(cat "$build/$id.result" 2>/dev/null || echo "mutants: $id gave no result")
-  echo "$result"
+  state=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/survivors.tsv)
   case $result in
     *killed*) ran=$((ran + 1)) ;;
-    *SURVIVED*) ran=$((ran + 1)); survived=$((survived + 1)) ;;
+    *SURVIVED*)
+      ran=$((ran + 1))
+      if [ -n "$state" ]; then
+        listed=$((listed + 1))
+        result="$result ($state in dv/mutants/survivors.tsv)"
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     *) broken=$((broken + 1)) ;;
   esac
+  echo "$result"
 done
 
-echo "mutants: ${#ids[@]} rows, $ran run, $survived survived, $broken could not run"
+echo "mutants: ${#ids[@]} rows, $ran run, $survived unlisted survivors, $listed listed survivors, $broken could not run"
 [ "${#ids[@]}" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -18,8 +18,8 @@ TOP_TB         := $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
 
-# The latency monitor reads internal nets, so it is built only once the RTL has them
-TOP_IA_LATENCY ?= 0
+# The latency monitor reads documented inter-unit nets of fsh_top; TOP_IA_LATENCY=0 leaves it out
+TOP_IA_LATENCY ?= 1
 TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON)
 
 # Build tb_top: $(1) build folder, $(2) build name, $(3) extra defines
@@ -75,8 +75,8 @@ TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_de
                       first_error_order empty_bag_mean slverr_last_row reset_mid_traffic \
                       desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
-                        f_not_multiple_n16
-TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8
+                        f_not_multiple_n16 latency_every_f_n16
+TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8
 TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
 
 # Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label
@@ -127,8 +127,12 @@ $(TOP_DIRECTED_RUNS): top-directed-run/%:
 
 # Performance measurements on the default build. The gather figure is taken at the pooling
 # unit input, so its build reads the engine's internal nets
-.PHONY: measure measure-gather measure-overlap
+.PHONY: measure measure-gather measure-overlap test-measure
 measure: measure-gather measure-overlap
+
+# The measurements also run with the test groups, so a missed target fails CI
+TESTS += measure
+test-measure: measure
 
 measure-gather measure-overlap: measure-%:
 	@mkdir -p $(BUILD)/measure-$*/default

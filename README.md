@@ -48,6 +48,21 @@ model bit for bit.
 | Error reporting (descriptor, offset, index, read, write) | built, unit tests and top-level directed cases |
 | ECC error reporting | built, scratchpad unit test only |
 
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on both builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`) |
+| Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
+| Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
+| Bit-exact results | at least 99% of jobs | every job of `test-top` and `test-top-directed` matches the model bit for bit | `make test-top`, `make test-top-directed` |
+| Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
+
+K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
+gather and overlap runs use BF16 rows, a memory latency of 190 to 210 cycles,
+random out-of-order return and 10% ready stalls. The design has not been
+synthesized yet, so no clock figure is claimed.
+
 Open items, failing tests and missed targets are listed in
 `doc/known_issues.rst`.
 
@@ -86,8 +101,9 @@ and then runs the four targets below. Each test group writes its log to
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
-| `test-top` | one FP32 sum job at F = 2, then seeded random sum jobs on both builds, with a reset in mid-traffic |
-| `test-top-directed` | the directed cases of the design review table and the interface corner cases, on both builds |
+| `test-top` | one FP32 sum job at F = 2, then seeded random sum jobs on both builds, with a reset in mid-traffic and the interaction latency checked on every sample |
+| `test-top-directed` | the directed cases of the design review table and the interface corner cases, on both builds, with the interaction latency checked on every sample |
+| `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails |
 
 The reference model (`dv/model/fsh_model.py`) is written from the interface
 specification. onnxruntime runs the same jobs as a Gather, ReduceSum,
