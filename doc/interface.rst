@@ -49,61 +49,61 @@ specification with the prefixes ``s_axil_`` (register slave),
 master signals are packed arrays with one element per port, port 0 in the
 lowest bits.
 
-=======================  ===========  ======  =====================================
-Port                     Direction    Width   Description
-=======================  ===========  ======  =====================================
-``clk``                  in           1       400 MHz clock
-``rst_n``                in           1       active-low reset, asynchronous assert
-``irq``                  out          1       level interrupt
-``s_axil_awvalid``       in           1       register write address
+=======================  ===========  ========  =====================================
+Port                     Direction    Width     Description
+=======================  ===========  ========  =====================================
+``clk``                  in           1         400 MHz clock
+``rst_n``                in           1         active-low reset, asynchronous assert
+``irq``                  out          1         level interrupt
+``s_axil_awvalid``       in           1         register write address
 ``s_axil_awready``       out          1
-``s_axil_awaddr``        in           12      byte address, bits 1:0 ignored
-``s_axil_awprot``        in           3       ignored
-``s_axil_wvalid``        in           1       register write data
+``s_axil_awaddr``        in           12        byte address, bits 1:0 ignored
+``s_axil_awprot``        in           3         ignored
+``s_axil_wvalid``        in           1         register write data
 ``s_axil_wready``        out          1
 ``s_axil_wdata``         in           32
-``s_axil_wstrb``         in           4       byte enables, honoured
-``s_axil_bvalid``        out          1       write response, always OKAY
+``s_axil_wstrb``         in           4         byte enables, honoured
+``s_axil_bvalid``        out          1         write response, always OKAY
 ``s_axil_bready``        in           1
 ``s_axil_bresp``         out          2
-``s_axil_arvalid``       in           1       register read address
+``s_axil_arvalid``       in           1         register read address
 ``s_axil_arready``       out          1
 ``s_axil_araddr``        in           12
-``s_axil_arprot``        in           3       ignored
-``s_axil_rvalid``        out          1       read data, always OKAY
+``s_axil_arprot``        in           3         ignored
+``s_axil_rvalid``        out          1         read data, always OKAY
 ``s_axil_rready``        in           1
 ``s_axil_rdata``         out          32
 ``s_axil_rresp``         out          2
-``m_axi_rd_arvalid``     out          P       read address, P = ``NUM_RD_PORTS``
+``m_axi_rd_arvalid``     out          P         read address, P = ``NUM_RD_PORTS``
 ``m_axi_rd_arready``     in           P
-``m_axi_rd_araddr``      out          48 x P  64-byte aligned
+``m_axi_rd_araddr``      out          48 x P    64-byte aligned
 ``m_axi_rd_arid``        out          7 x P
-``m_axi_rd_arlen``       out          8 x P   beats minus one
-``m_axi_rd_arsize``      out          3 x P   always 6 (64 bytes)
-``m_axi_rd_arburst``     out          2 x P   always INCR
-``m_axi_rd_rvalid``      in           P       read data
-``m_axi_rd_rready``      out          P       high outside reset
+``m_axi_rd_arlen``       out          8 x P     beats minus one
+``m_axi_rd_arsize``      out          3 x P     always 6 (64 bytes)
+``m_axi_rd_arburst``     out          2 x P     always INCR
+``m_axi_rd_rvalid``      in           P         read data
+``m_axi_rd_rready``      out          P         high outside reset
 ``m_axi_rd_rid``         in           7 x P
 ``m_axi_rd_rdata``       in           512 x P
 ``m_axi_rd_rresp``       in           2 x P
 ``m_axi_rd_rlast``       in           P
-``m_axi_wr_awvalid``     out          1       write address
+``m_axi_wr_awvalid``     out          1         write address
 ``m_axi_wr_awready``     in           1
-``m_axi_wr_awaddr``      out          48      64-byte aligned
-``m_axi_wr_awid``        out          7       always 0
-``m_axi_wr_awlen``       out          8       at most 15
-``m_axi_wr_awsize``      out          3       always 6
-``m_axi_wr_awburst``     out          2       always INCR
-``m_axi_wr_wvalid``      out          1       write data
+``m_axi_wr_awaddr``      out          48        64-byte aligned
+``m_axi_wr_awid``        out          7         always 0
+``m_axi_wr_awlen``       out          8         at most 15
+``m_axi_wr_awsize``      out          3         always 6
+``m_axi_wr_awburst``     out          2         always INCR
+``m_axi_wr_wvalid``      out          1         write data
 ``m_axi_wr_wready``      in           1
 ``m_axi_wr_wdata``       out          512
-``m_axi_wr_wstrb``       out          64      always all ones
+``m_axi_wr_wstrb``       out          64        always all ones
 ``m_axi_wr_wlast``       out          1
-``m_axi_wr_bvalid``      in           1       write response
-``m_axi_wr_bready``      out          1       high outside reset
+``m_axi_wr_bvalid``      in           1         write response
+``m_axi_wr_bready``      out          1         high outside reset
 ``m_axi_wr_bid``         in           7
 ``m_axi_wr_bresp``       in           2
-=======================  ===========  ======  =====================================
+=======================  ===========  ========  =====================================
 
 Read IDs
 --------
@@ -149,41 +149,41 @@ Reads and writes to unmapped addresses complete with OKAY, reads return zero
 and writes are ignored. A read and a write accepted in the same cycle are
 independent, and the read returns the value from before the write.
 
-======  ==================  ======  ======  ==================================================
-Offset  Name                Access  Reset   Description
-======  ==================  ======  ======  ==================================================
-0x000   ``ID``              RO      see     0x46534801
-0x004   ``BUILD0``          RO      build   [7:0] ``NUM_RD_PORTS``, [15:8] ``IDS_PER_PORT``,
-                                            [23:16] ``ARRAY_N``, [31:24] ``F_MAX``
-0x008   ``BUILD1``          RO      build   [15:0] ``D_MAX``, [23:16] completion queue depth
-                                            (16), [31:24] jobs in flight (4)
-0x010   ``CTRL``            RW      0       [0] ``ENABLE``, [1] ``STOP``, [2] ``IRQ_EN``
-0x014   ``STATUS``          mixed   0x1     [0] ``IDLE`` (RO), [1] ``PROTO_ERR`` (W1C),
-                                            [2] ``DOORBELL_ERR`` (W1C), [3] ``CQ_FULL`` (RO),
-                                            [6:4] jobs in flight (RO)
-0x020   ``RING_BASE_LO``    RW      0       ring address bits 31:6, bits 5:0 read as zero
-0x024   ``RING_BASE_HI``    RW      0       [15:0] ring address bits 47:32
-0x028   ``RING_SIZE``       RW      0       [15:0] ring entries
-0x02C   ``RING_TAIL``       RW      0       [15:0] doorbell, index of the next free entry
-0x030   ``RING_HEAD``       RO      0       [15:0] index of the next descriptor to fetch
-0x040   ``CQ_COUNT``        RO      0       [4:0] entries in the completion queue
-0x044   ``CQ_TAG``          RO      0       job tag of the oldest entry
-0x048   ``CQ_INFO``         RO      0       [6:0] error bits, [10:8] first error code,
-                                            [21:16] first error feature
-0x04C   ``CQ_ERR_SAMPLE``   RO      0       [15:0] first error sample
-0x050   ``CQ_POISONED``     RO      0       poisoned bags of the job
-0x054   ``CQ_START_LO``     RO      0       start stamp bits 31:0
-0x058   ``CQ_START_HI``     RO      0       start stamp bits 63:32
-0x05C   ``CQ_END_LO``       RO      0       end stamp bits 31:0
-0x060   ``CQ_END_HI``       RO      0       end stamp bits 63:32
-0x064   ``CQ_POP``          WO      -       any write removes the oldest entry
-0x070   ``ECC_INJECT``      RW      0       [6:0] first bit, [14:8] second bit, [16] ``ARM``,
-                                            [17] ``TWO``
-0x074   ``ECC_CORRECTED``   RW      0       corrected single-bit errors, a write clears
-0x078   ``ECC_UNCORRECTED`` RW      0       double-bit errors, a write clears
-0x080   ``CYCLE_LO``        RO      0       cycle counter bits 31:0, latches bits 63:32
-0x084   ``CYCLE_HI``        RO      0       bits 63:32 latched by the last ``CYCLE_LO`` read
-======  ==================  ======  ======  ==================================================
+======  ====================  ======  ======  ==================================================
+Offset  Name                  Access  Reset   Description
+======  ====================  ======  ======  ==================================================
+0x000   ``ID``                RO      see     0x46534801
+0x004   ``BUILD0``            RO      build   [7:0] ``NUM_RD_PORTS``, [15:8] ``IDS_PER_PORT``,
+                                              [23:16] ``ARRAY_N``, [31:24] ``F_MAX``
+0x008   ``BUILD1``            RO      build   [15:0] ``D_MAX``, [23:16] completion queue depth
+                                              (16), [31:24] jobs in flight (4)
+0x010   ``CTRL``              RW      0       [0] ``ENABLE``, [1] ``STOP``, [2] ``IRQ_EN``
+0x014   ``STATUS``            mixed   0x1     [0] ``IDLE`` (RO), [1] ``PROTO_ERR`` (W1C),
+                                              [2] ``DOORBELL_ERR`` (W1C), [3] ``CQ_FULL`` (RO),
+                                              [6:4] jobs in flight (RO)
+0x020   ``RING_BASE_LO``      RW      0       ring address bits 31:6, bits 5:0 read as zero
+0x024   ``RING_BASE_HI``      RW      0       [15:0] ring address bits 47:32
+0x028   ``RING_SIZE``         RW      0       [15:0] ring entries
+0x02C   ``RING_TAIL``         RW      0       [15:0] doorbell, index of the next free entry
+0x030   ``RING_HEAD``         RO      0       [15:0] index of the next descriptor to fetch
+0x040   ``CQ_COUNT``          RO      0       [4:0] entries in the completion queue
+0x044   ``CQ_TAG``            RO      0       job tag of the oldest entry
+0x048   ``CQ_INFO``           RO      0       [6:0] error bits, [10:8] first error code,
+                                              [21:16] first error feature
+0x04C   ``CQ_ERR_SAMPLE``     RO      0       [15:0] first error sample
+0x050   ``CQ_POISONED``       RO      0       poisoned bags of the job
+0x054   ``CQ_START_LO``       RO      0       start stamp bits 31:0
+0x058   ``CQ_START_HI``       RO      0       start stamp bits 63:32
+0x05C   ``CQ_END_LO``         RO      0       end stamp bits 31:0
+0x060   ``CQ_END_HI``         RO      0       end stamp bits 63:32
+0x064   ``CQ_POP``            WO      -       any write removes the oldest entry
+0x070   ``ECC_INJECT``        RW      0       [6:0] first bit, [14:8] second bit, [16] ``ARM``,
+                                              [17] ``TWO``
+0x074   ``ECC_CORRECTED``     RW      0       corrected single-bit errors, a write clears
+0x078   ``ECC_UNCORRECTED``   RW      0       double-bit errors, a write clears
+0x080   ``CYCLE_LO``          RO      0       cycle counter bits 31:0, latches bits 63:32
+0x084   ``CYCLE_HI``          RO      0       bits 63:32 latched by the last ``CYCLE_LO`` read
+======  ====================  ======  ======  ==================================================
 
 Descriptor ring
 ---------------
@@ -447,6 +447,25 @@ depend on data, on memory timing or on any backpressure. A sample starts only
 when the previous sample has started, an output-buffer slot is free, and the
 sequencer will have finished the previous sample when the start delay ends.
 Until then its last pooled-vector write is held.
+
+Simultaneous events
+===================
+
+Where two requests meet on one register or resource in one cycle, the
+outcome is as follows.
+
+==================================================  ==================================================
+Requests in one cycle                               Outcome
+==================================================  ==================================================
+register read and register write                    the read returns the value before the write
+completion entry written and ``CQ_POP``             the count is unchanged, and the next entry shows
+                                                    from the following cycle
+sticky status event and its write-one-to-clear      the event wins and the bit stays set
+``ECC_INJECT`` write and the flip being applied     the write wins, so a new ``ARM`` is kept
+ECC counter increment and its clearing write        the clear wins
+control reads and row bursts on port 0              they alternate when both wait, and which goes
+                                                    first after reset is free
+==================================================  ==================================================
 
 Ordering
 ========
