@@ -18,6 +18,7 @@ all: lint test elab
 
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 -include model/model.mk
+include dv/formal/formal.mk
 
 # Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal
 KNOWN_FAIL :=

@@ -25,11 +25,11 @@ Targets and sign-off
        Defining ``FSH_ASAP7_MACROS`` stops elaboration with an error.
    * - ``make coverage`` does not exist yet
      - Line, branch and cover-point coverage are not measured.
-   * - ``make formal`` is not in CI yet
-     - The SymbiYosys proofs of pair positions, latency and output-slot
-       ownership are being written in ``dv/formal``. The reorder buffer
-       proofs (single in-order release, no live ID reissued) are not
-       written.
+   * - The release-order proof is bounded
+     - ``make formal`` proves in-order single release from the release window
+       only to 18 cycles, at reduced table sizes, without the issuer, read
+       ports and data store. The other four properties are proved by
+       induction at a 2 by 2 array, D = 16 and F up to 6.
 
 Tests
 =====

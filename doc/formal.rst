@@ -1,0 +1,172 @@
+==================
+Formal proofs
+==================
+
+Five properties of the engine are proved with SymbiYosys at small sizes: a
+2 by 2 interaction array, D of 16, F from 2 to 6 and four row-burst IDs a
+read port. Each property is written twice, as immediate assertions in a
+checker that the proofs use and as concurrent SVA that Verilator runs, and
+the same checkers also run in random Verilator simulations of the proof
+harnesses.
+
+You run everything with ``make formal``. The proofs run side by side, each
+in its own folder under ``build/formal``, followed by three Verilator runs.
+The target prints a table with one line per property and fails when a proof
+fails, errors, times out or is undecided, when a run fails, or when an
+assertion named in the table no longer exists. It needs Yosys with
+``read_slang``, SymbiYosys, Bitwuzla and Verilator.
+
+Properties
+==========
+
+Four of the five are proved for every reachable state by 1-induction, with
+strengthening invariants in the harnesses. The release order of the reorder
+buffer is a bounded proof.
+
+===  =============================  ============  ==========================  ==========  ==========
+#    Property                       Harness       Sizes                       Depth       Time
+===  =============================  ============  ==========================  ==========  ==========
+1    Each row is released once, in  fml_win_top   one read port, 16 entries,  18 cycles   5 min
+     order within its bag                         up to 3 rows a bag
+2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      5 s
+     reissued
+3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
+     once, at its flattened index   fml_out_top
+4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
+     lands L(F, D) cycles after     fml_out_top
+     the sample start
+5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      40 s
+     between the completion of
+     its row and its free
+===  =============================  ============  ==========================  ==========  ==========
+
+The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times on
+a loaded eight-core machine. The proofs run side by side, so ``make
+formal`` takes about six minutes in all, most of it the bounded proof.
+
+Interaction array and output buffer
+===================================
+
+The interaction array is proved against ``fml_ia_model``, a model of its
+outputs written from the interaction timing of the interface specification
+and the array's unit page. For every sample started through the gate, the
+model gives the cycle and contents of the stream start, of every dense
+element and of every tile row, with the row's feature, column group and
+exact pair mask, and the done flag with the last row. ``fml_ia_chk``
+requires the array to match the model in every cycle, including the start
+gate. The model places row i of tile t at (t + 1) D + i + K - 2 cycles after
+the start, so the last pair write, two cycles later, is at L(F, D).
+
+``fml_ia_top`` holds the array and a scratchpad stand-in that starts a
+sample whenever the gate is open, with any F, and answers every read after
+``SPAD_RD_LAT`` cycles with free data. The processing elements and column
+combiners are cut to free outputs, because no control signal depends on
+them and the arithmetic is checked by simulation.
+
+``fml_out_top`` drives the flatten unit with the same model in place of the
+array, with free results and free values in fields whose valid is low, so
+the buffer sees exactly what the array was proved to produce. A writer
+stand-in takes finished samples at any time, reads every beat of a row in
+order, keeps a cycle free after each BF16 read and frees the slot at any
+time after the last read response. ``fml_flat_chk`` keeps a record of each
+slot (free, filling, full, handed over) and of every position written, and
+checks the following in every cycle:
+
+* the RAM writes are exactly those due, ``FLAT_WR_DELAY`` cycles after each
+  tile row and dense element: every unmasked lane of a row holds a pair
+  i < j < F and is written at P0 + i F - i (i + 1) / 2 + (j - i - 1), in the
+  slot of its sample, with the lane's data, and a dense element k at
+  position k with its widened value,
+* no position is written twice and none at or beyond the row length,
+* the write that completes a row lands exactly L(F, D) cycles after the
+  start token, and no row completes earlier,
+* a start takes only a free slot, ``flat_spad_slot_free`` equals the state
+  of the next slot from the second cycle after reset, and writes go only to
+  a filling slot,
+* a slot is offered to the writer only when its row is complete, and then
+  from the next cycle, and it is read and freed only after it was handed
+  over and every beat was read back.
+
+Read IDs
+========
+
+``fml_id_top`` holds the issuer and both read-data ports of the reorder
+buffer, which return the IDs. The index fetch stand-in requests rows of 1 to
+17 beats at any position in a page, poisoned or not. A stand-in for the
+rest of the reorder buffer frees row-table entries in allocation order, with
+their port and beats, at any time after the allocation, and at most four
+rows are between request and free. The read memory ``fml_rd_mem`` accepts
+addresses at any time and returns one beat a cycle on each port from any
+live burst, so bursts interleave and end in any order, with any response.
+``fml_id_chk`` tracks each row-burst ID from its address handshake to its
+beat with RLAST and requires that an address never carries a live ID or an
+ID at or above ``IDS_PER_PORT``, and that a row burst is at most 17 beats
+long and stays in its page.
+
+Release order
+=============
+
+``fml_win_top`` holds the release window. Bag tokens are sent ahead of
+their rows, with zero to three rows each, two features a sample and D of
+16, so every row is one piece. Each row request takes the next row-table
+entry and carries its request number in the weight field. Rows arrive in
+any order, one a cycle, poisoned or failed, and are reported as the reorder
+buffer reports them. The pooling enable and the scratchpad counts move
+freely within their rules. ``fml_rob_chk`` requires that every piece
+belongs to an open bag and that the rows of a bag leave in request order,
+each once, with the first and last row flags in place. Pieces of different
+bags interleave freely.
+
+Because the row table, the data store and the bag queue are package
+constants, this proof reads the package with 16 entries, 64 data-store
+beats and 8 queued bags. The window is flattened to gates before the proof,
+because the SMT back end reports a word-level loop through the release
+arbiter that the netlist does not have. At 18 cycles the proof covers the
+release of the first three rows of a bag, which come at the earliest in
+cycles 9, 13 and 17.
+
+Simulation
+==========
+
+Each checker has a concurrent twin.
+
+==================  ======================  ======================================
+Checker             SVA twin                Binds to or reads
+==================  ======================  ======================================
+``fml_ia_chk``      ``fml_ia_sva``          ``fsh_ia``
+``fml_flat_chk``    ``fml_flat_sva``        ``fsh_flat``
+``fml_id_chk``      ``fml_id_sva``          the AXI read ports
+``fml_rob_chk``     ``fml_rob_sva``         bag tokens, row requests and pieces
+==================  ======================  ======================================
+
+``tb_fml_out`` runs 40,000 cycles with rates that change every 1,500
+cycles, once at the proof size, where it also runs both proof harnesses
+with their strengthening invariants, and once with N = 8, D up to 64 and F
+up to 16. It fails unless every F was handed over, with dense-first and BF16 rows,
+starts in the first cycle of the gate, waits for a slot and hand-over
+stalls. ``tb_fml_rob`` runs the issuer and the full-size reorder buffer with
+two ports and four IDs for 30,000 cycles, together with both proof
+harnesses, and fails unless rows after the first of their bag, page splits
+and cycles without a free ID were seen. The ``fml_rob`` checkers rely on the
+request number in the weight field, so they run only with the stand-in.
+
+Limits
+======
+
+The following are not covered by the proofs.
+
+* Reset is applied only at the start. A reset in mid-operation is left to
+  the top-level test.
+* Only D = 16 is proved, so every tile takes 16 cycles. Other D, other N and
+  larger F are checked only by the Verilator runs and the unit tests.
+* That the writer reads a slot completely before freeing it is a property
+  of the writer stand-in here. The output writer itself is not in any
+  proof or run of this suite.
+* Control reads are left out of the ID proof. Several control bursts may
+  share a tag by design, so only row-burst IDs must not be reissued.
+* The ID proof lets entries be freed before their data arrive, which the
+  reorder buffer never does, and allows at most four rows between request
+  and free.
+* The release proof is bounded at 18 cycles and uses the reduced package
+  sizes. It starts from the window, so the issuer, the read ports and the
+  data store are left out, and arrivals are reported on one port.

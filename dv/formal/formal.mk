@@ -1,0 +1,121 @@
+# SymbiYosys proofs at small sizes, with a Verilator run of the same
+# properties in immediate and concurrent form
+
+SBY       ?= sby
+FML_DIR   := dv/formal
+FML_BUILD := $(BUILD)/formal
+FML_SEED  := 1
+
+# Proofs, each an sby file fml_<name>.sby: engine and depth as reported
+FML_PROOFS      := ia out id win
+FML_ENGINE      := smtbmc bitwuzla
+FML_DEPTH_ia    := proved
+FML_DEPTH_out   := proved
+FML_DEPTH_id    := proved
+FML_DEPTH_win   := 18
+
+# Properties: proof, requirement, assertion labels
+FML_PROPERTIES := \
+  "win|1 rows once, in order|a_rob_tag a_rob_room a_rob_bag a_rob_row_order" \
+  "id|2 live ID not reissued|a_id_not_live a_id_burst" \
+  "ia|3 pairs in tile rows|a_ia_row a_ia_row_pairs" \
+  "out|3 pairs at flat index|a_pair_lane a_pair_owner a_pair_dense_index a_pair_no_clash a_pair_write_set a_pair_write_kind a_pair_write_line a_pair_write_data a_pair_once" \
+  "ia|4 row and stream timing|a_ia_row a_ia_stream a_ia_dense_index a_ia_gate" \
+  "out|4 latency L(F, D)|a_latency" \
+  "out|5 slot not overwritten|a_slot_start_free a_slot_free_level a_slot_write_filling a_slot_handover_prompt a_slot_handover_full a_slot_read_handed a_slot_read_back a_slot_free_read_out"
+
+FML_OUT_RTL := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_bf16_mul.sv rtl/fsh_fp32_add.sv \
+               rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
+               rtl/fsh_ia_out.sv rtl/fsh_ia.sv rtl/fsh_ram_sp.sv rtl/fsh_bf16_to_fp32.sv \
+               rtl/fsh_fp32_to_bf16.sv rtl/fsh_flat.sv
+FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_ia_model.sv fml_spad_stub.sv fml_flat_shadow.sv \
+               fml_flat_chk.sv fml_flat_sva.sv fml_ia_chk.sv fml_ia_sva.sv fml_ia_top.sv \
+               fml_out_top.sv tb_fml_out.sv)
+FML_ROB_RTL := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_rr_arb.sv \
+               rtl/fsh_ram_1r1w.sv rtl/fsh_issue.sv rtl/fsh_rob_rport.sv rtl/fsh_rob_bagq.sv \
+               rtl/fsh_rob_win.sv rtl/fsh_rob.sv
+FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_rd_mem.sv fml_id_chk.sv fml_id_sva.sv fml_rob_chk.sv \
+               fml_rob_sva.sv fml_id_top.sv fml_win_top.sv fml_rob_top.sv tb_fml_rob.sv)
+
+# Random runs: top, parameters, sources. The n2 run is the proof size and
+# also runs the proof harnesses with their strengthening invariants.
+FML_SIMS       := n2 n8 rob
+FML_SIM_TOP_n2 := tb_fml_out
+FML_SIM_TOP_n8 := tb_fml_out
+FML_SIM_TOP_rob := tb_fml_rob
+FML_SIM_GEN_n2 := -GARRAY_N=2 -GD_MAX=16 -GF_MAX=6
+FML_SIM_GEN_n8 := -GARRAY_N=8 -GD_MAX=64 -GF_MAX=16
+FML_SIM_GEN_rob :=
+FML_SIM_SRC_n2 := $(FML_OUT_RTL) $(FML_OUT_TB)
+FML_SIM_SRC_n8 := $(FML_OUT_RTL) $(FML_OUT_TB)
+FML_SIM_SRC_rob := $(FML_ROB_RTL) $(FML_ROB_TB)
+
+.PHONY: formal formal-proofs formal-sims
+
+# The proofs and runs record their results, and this target checks them
+formal: formal-proofs formal-sims
+	@printf "%-26s %-5s %-17s %-7s %-7s %s\n" property proof engine depth result time
+	@rc=0; for line in $(FML_PROPERTIES); do \
+	  proof=$${line%%|*}; rest=$${line#*|}; name=$${rest%%|*}; asserts=$${rest#*|}; \
+	  status=$$(cut -d' ' -f1 $(FML_BUILD)/$$proof/status 2>/dev/null); \
+	  seconds=$$(cut -d' ' -f3 $(FML_BUILD)/$$proof/status 2>/dev/null); \
+	  [ "$$(cat $(FML_BUILD)/$$proof.rc 2>/dev/null)" = 0 ] || status=$${status:-ERROR}; \
+	  for label in $$asserts; do \
+	    grep -q "$$label :" $(FML_DIR)/fml_*_chk.sv || status=MISSING; \
+	  done; \
+	  case $$proof in ia) depth=$(FML_DEPTH_ia);; out) depth=$(FML_DEPTH_out);; \
+	    id) depth=$(FML_DEPTH_id);; win) depth=$(FML_DEPTH_win);; *) depth="?";; esac; \
+	  [ "$$status" = PASS ] || depth="-"; \
+	  time=$${seconds:+$${seconds}s}; \
+	  printf "%-26s %-5s %-17s %-7s %-7s %s\n" "$$name" $$proof "$(FML_ENGINE)" \
+	    "$$depth" "$${status:-ERROR}" "$${time:--}"; \
+	  [ "$$status" = PASS ] && [ "$$(cat $(FML_BUILD)/$$proof.rc)" = 0 ] || rc=1; \
+	done; \
+	for sim in $(FML_SIMS); do \
+	  result=FAIL; log=$(FML_BUILD)/sim_$$sim/run.log; \
+	  if grep -q '^PASS fml_' $$log 2>/dev/null && ! grep -q '%Error' $$log; then result=PASS; fi; \
+	  printf "%-26s %-5s %-17s %-7s %-7s %s\n" "checkers and SVA, $$sim" run verilator \
+	    "seed $(FML_SEED)" $$result "-"; \
+	  [ $$result = PASS ] || rc=1; \
+	done; \
+	if [ $$rc != 0 ]; then echo "formal: FAILED"; exit 1; fi; echo "formal: PASS"
+
+# Run the proofs side by side, each in its own work folder
+formal-proofs:
+	@mkdir -p $(FML_BUILD)
+	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
+	@for proof in $(FML_PROOFS); do \
+	  echo "formal: starting proof $$proof"; \
+	  rm -rf $(FML_BUILD)/$$proof $(FML_BUILD)/$$proof.rc; \
+	  { cd $(FML_DIR) && $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby \
+	      > $(abspath $(FML_BUILD))/$$proof.log 2>&1; \
+	    echo $$? > $(abspath $(FML_BUILD))/$$proof.rc; \
+	    echo "formal: proof $$proof done"; } & \
+	done; wait
+	@for proof in $(FML_PROOFS); do \
+	  status=$$(cut -d' ' -f1 $(FML_BUILD)/$$proof/status 2>/dev/null); \
+	  echo "formal: $$proof $${status:-ERROR} (exit $$(cat $(FML_BUILD)/$$proof.rc))"; \
+	  if [ "$$status" != PASS ]; then \
+	    grep -E "Assert failed|summary|ERROR" $(FML_BUILD)/$$proof.log | tail -n 12; \
+	  fi; \
+	done
+
+# Build the random runs side by side, then run them
+formal-sims:
+	@$(foreach s,$(FML_SIMS),mkdir -p $(FML_BUILD)/sim_$(s); \
+	  echo "formal: building $(s) run"; \
+	  { $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module $(FML_SIM_TOP_$(s)) \
+	      $(FML_SIM_GEN_$(s)) -I$(FML_DIR) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	      -Mdir $(FML_BUILD)/sim_$(s)/obj -o tb $(FML_SIM_SRC_$(s)) \
+	      > $(FML_BUILD)/sim_$(s)/build.log 2>&1; \
+	    echo $$? > $(FML_BUILD)/sim_$(s)/build.rc; } & ) wait
+	@for sim in $(FML_SIMS); do \
+	  log=$(FML_BUILD)/sim_$$sim/run.log; rm -f $$log; \
+	  if [ "$$(cat $(FML_BUILD)/sim_$$sim/build.rc)" != 0 ]; then \
+	    tail -n 20 $(FML_BUILD)/sim_$$sim/build.log; echo "formal: $$sim build failed"; continue; \
+	  fi; \
+	  echo "formal: running $$sim, seed $(FML_SEED)"; \
+	  $(FML_BUILD)/sim_$$sim/obj/tb $(VLT_RUN) +verilator+seed+$(FML_SEED) > $$log 2>&1; \
+	  grep -v '^- ' $$log; \
+	  grep -q '^PASS fml_' $$log || echo "formal: $$sim run failed"; \
+	done

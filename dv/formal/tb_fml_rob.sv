@@ -1,0 +1,193 @@
+// Random run of the reorder buffer proof harnesses
+
+module tb_fml_rob;
+  import fsh_pkg::*;
+
+  parameter int CYCLES = 30000;
+  parameter int PHASE_CYCLES = 1500;
+
+  localparam int P = 2;
+  localparam int IDS = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Free choices of the three harnesses
+  logic any_bag;
+  logic [1:0] any_rows;
+  logic [2:0] any_fmt;
+  logic [1:0] any_mode;
+  logic any_bag_poison;
+  logic any_row;
+  logic [11:4] any_row_addr;
+  logic any_row_poison;
+  logic [ROW_BEATS_W-1:0] any_row_beats;
+  logic any_pipe_en;
+  logic any_grant;
+  logic any_write;
+  logic any_entry_free;
+  logic [P-1:0] any_arready;
+  logic [P-1:0] any_beat;
+  logic [P-1:0][$clog2(IDS)-1:0] any_beat_id;
+  logic [P-1:0][1:0] any_rresp;
+  logic any_arrive;
+  logic [ROB_ENTRY_W-1:0] any_arrive_entry;
+  logic any_arrive_err;
+
+  // Issuer and reorder buffer with the memory stand-in
+  fml_rob_top #(
+      .NUM_RD_PORTS(P),
+      .IDS_PER_PORT(IDS)
+  ) u_rob (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .any_bag       (any_bag),
+      .any_rows      (any_rows),
+      .any_fmt       (any_fmt),
+      .any_mode      (any_mode),
+      .any_bag_poison(any_bag_poison),
+      .any_row       (any_row),
+      .any_row_addr  (any_row_addr),
+      .any_row_poison(any_row_poison),
+      .any_pipe_en   (any_pipe_en),
+      .any_grant     (any_grant),
+      .any_write     (any_write),
+      .any_arready   (any_arready),
+      .any_beat      (any_beat),
+      .any_beat_id   (any_beat_id),
+      .any_rresp     (any_rresp)
+  );
+
+  // The two proof harnesses with their own checkers
+  fml_id_top #(
+      .NUM_RD_PORTS(P),
+      .IDS_PER_PORT(IDS)
+  ) u_id (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .any_row       (any_row),
+      .any_row_addr  (any_row_addr),
+      .any_row_beats (any_row_beats),
+      .any_row_poison(any_row_poison),
+      .any_entry_free(any_entry_free),
+      .any_arready   (any_arready),
+      .any_beat      (any_beat),
+      .any_beat_id   (any_beat_id),
+      .any_rresp     (any_rresp)
+  );
+
+  fml_win_top u_win (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .any_bag         (any_bag),
+      .any_rows        (any_rows),
+      .any_fmt         (any_fmt),
+      .any_mode        (any_mode),
+      .any_bag_poison  (any_bag_poison),
+      .any_row         (any_row),
+      .any_row_gran    (any_row_addr[5:4]),
+      .any_row_poison  (any_row_poison),
+      .any_arrive      (any_arrive),
+      .any_arrive_entry(any_arrive_entry),
+      .any_arrive_err  (any_arrive_err),
+      .any_pipe_en     (any_pipe_en),
+      .any_grant       (any_grant),
+      .any_write       (any_write)
+  );
+
+  // Concurrent forms on the issuer and reorder buffer chain
+  fml_id_sva #(
+      .NUM_RD_PORTS(P),
+      .IDS_PER_PORT(IDS)
+  ) u_id_sva (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_axi_rd_arvalid(u_rob.m_axi_rd_arvalid),
+      .m_axi_rd_arready(any_arready),
+      .m_axi_rd_araddr (u_rob.m_axi_rd_araddr),
+      .m_axi_rd_arid   (u_rob.m_axi_rd_arid),
+      .m_axi_rd_arlen  (u_rob.m_axi_rd_arlen),
+      .m_axi_rd_rvalid (u_rob.m_axi_rd_rvalid),
+      .m_axi_rd_rid    (u_rob.m_axi_rd_rid),
+      .m_axi_rd_rlast  (u_rob.m_axi_rd_rlast)
+  );
+
+  fml_rob_sva u_rob_sva (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .idx_rob_bag_valid  (u_rob.idx_rob_bag_valid),
+      .rob_idx_bag_ready  (u_rob.rob_idx_bag_ready),
+      .idx_rob_bag        (u_rob.idx_rob_bag),
+      .idx_issue_row_valid(u_rob.idx_issue_row_valid),
+      .issue_idx_row_ready(u_rob.issue_idx_row_ready),
+      .idx_issue_row      (u_rob.idx_issue_row),
+      .rob_deq_valid      (u_rob.rob_deq_valid),
+      .rob_deq_piece      (u_rob.rob_deq_piece),
+      .pool_pipe_en       (u_rob.pool_pipe_en)
+  );
+
+  // Coverage of the chain
+  int rows;
+  int second_rows;
+  int id_waits;
+  int splits;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_rob.rob_deq_valid && u_rob.pool_pipe_en && !u_rob.rob_deq_piece.empty) rows++;
+      if (u_rob.rob_deq_valid && u_rob.pool_pipe_en && !u_rob.rob_deq_piece.empty &&
+          !u_rob.rob_deq_piece.first_row) begin
+        second_rows++;
+      end
+      if (u_rob.u_issue.id_credit_q[0] == '0) id_waits++;
+      if (u_rob.u_issue.row_alloc && u_rob.u_issue.row_split && u_rob.u_issue.row_data) splits++;
+    end
+  end
+
+  int rates[3] = '{100, 50, 10};
+  int arrive_rate;
+
+  initial begin
+    $display("fml_rob: %0d cycles", CYCLES);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      if (cycle % PHASE_CYCLES == 0) begin
+        arrive_rate = rates[$urandom_range(2)];
+        if (cycle % (10 * PHASE_CYCLES) == 0) begin
+          $display("fml_rob: cycle %0d, %0d rows released", cycle, rows);
+        end
+      end
+      any_bag = $urandom_range(1);
+      any_rows = 2'($urandom);
+      any_fmt = 3'($urandom);
+      any_mode = 2'($urandom);
+      any_bag_poison = $urandom_range(7) == 0;
+      any_row = $urandom_range(3) != 0;
+      any_row_addr = 8'($urandom);
+      any_row_poison = $urandom_range(7) == 0;
+      any_row_beats = ROW_BEATS_W'($urandom_range(ROW_BEATS_MAX, 1));
+      any_pipe_en = $urandom_range(3) != 0;
+      any_grant = $urandom_range(1);
+      any_write = $urandom_range(1);
+      any_entry_free = $urandom_range(3) == 0;
+      any_arready = P'($urandom);
+      any_beat = P'($urandom);
+      for (int port = 0; port < P; port++) any_beat_id[port] = $clog2(IDS)'($urandom);
+      any_rresp = $urandom_range(15) == 0 ? (2 * P)'($urandom) : '0;
+      any_arrive = $urandom_range(99) < arrive_rate;
+      any_arrive_entry = u_win.entry_next_q - ROB_ENTRY_W'($urandom_range(16));
+      any_arrive_err = $urandom_range(15) == 0;
+      @(negedge clk);
+    end
+    $display(
+        "fml_rob: %0d rows released, %0d after the first of their bag, %0d row splits, %0d cycles out of IDs",
+        rows, second_rows, splits, id_waits);
+    if (rows != 0 && second_rows != 0 && splits != 0 && id_waits != 0) $display("PASS fml_rob");
+    else $display("FAIL fml_rob: coverage");
+    $finish;
+  end
+
+endmodule

@@ -74,11 +74,11 @@ integration script `.ci/run` installs the Python packages into
 `build/venv` and then runs the test command:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 Continuous integration runs `.ci/run`, which installs the Python packages
-and then runs the four targets below. Each test group writes its log to
+and then runs the five targets below. Each test group writes its log to
 `build/logs/`.
 
 | Target | What it does |
@@ -86,7 +86,8 @@ and then runs the four targets below. Each test group writes its log to
 | `make lint` | Verilator `-Wall` and slang on the default build and the small build (8 by 8 array, one read port, D_MAX 64, F_MAX 16). Waivers and their reasons are in `rtl/lint.vlt` or inline. |
 | `make test` | Every test group below, four at a time, from random initial state on fixed seeds, with the bound checkers compiled in. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | The 30 one-line faults of `dv/mutants/table.tsv`, each applied to a copy and run against the test the table names. These are deliberate test bugs. |
+| `make mutants` | The one-line faults of `dv/mutants/table.tsv` (29 rows), each applied to a copy and run against the test the table names. These are deliberate test bugs. Survivors are listed with their reasons in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
+| `make formal` | SymbiYosys proofs at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs): each pair produced once at its flattened index, the latency formula, no output slot overwritten before it is written out and no live ID reissued are proved; in-order single release from the release window is a bounded proof of 18 cycles. `doc/formal.rst` gives the harnesses and sizes. |
 
 | Test group | Covers |
 |---|---|
