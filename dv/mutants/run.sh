@@ -38,12 +38,14 @@ PY
     echo "mutants: $id does not build" > "$build/$id.result"
     return
   fi
-  if make -C "$copy" --no-print-directory "$test" BUILD=build PYTHON="${PYTHON:-python3}" \
-      > "$copy/run.log" 2>&1; then
-    echo "mutants: $id ($kind) $file:$line SURVIVED $test" > "$build/$id.result"
-  else
-    echo "mutants: $id ($kind) $file:$line killed by $test" > "$build/$id.result"
-  fi
+  # A wall-clock time-out is no kill, so it is reported as a row that could not run
+  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" --no-print-directory "$test" BUILD=build \
+    PYTHON="${PYTHON:-python3}" > "$copy/run.log" 2>&1
+  case $? in
+    0) echo "mutants: $id ($kind) $file:$line SURVIVED $test" > "$build/$id.result" ;;
+    124) echo "mutants: $id timed out in $test" > "$build/$id.result" ;;
+    *) echo "mutants: $id ($kind) $file:$line killed by $test" > "$build/$id.result" ;;
+  esac
 }
 
 rm -f "$build"/*.result

@@ -644,6 +644,10 @@ module tb_idx;
         seen_rows_last = 0;
         while (rows_seen < row_exp.size() || bags_seen < bag_exp.size()) begin
           @(posedge clk);
+
+          // Stop once the streams are clearly wrong, so a runaway bag cannot run for hours
+          if (errors >= 20) $fatal(1, "FAIL idx %s: stopping after %0d errors", dir, errors);
+
           if (cycle >= timeout) begin
             error($sformatf(
                   "timeout: %0d of %0d bags, %0d of %0d rows, %0d jobs sent, %0d reads open",
