@@ -14,13 +14,14 @@ module fsh_ram_1r1w #(
 );
 
 `ifdef FSH_ASAP7_MACROS
-
-  // Stop elaboration until the macro mapping exists
-  $error("fsh_ram_1r1w: no ASAP7 macro mapping for %0d x %0d", DEPTH, WIDTH);
-
+  // Keep arrays up to 4096 bits in flops
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam bit MACRO_MAPPED = (WIDTH * DEPTH) > FLOP_BITS_MAX;
 `else
+  localparam bit MACRO_MAPPED = 1'b0;
+`endif
 
-  if (1) begin : g_model
+  if (!MACRO_MAPPED) begin : g_model
     logic [WIDTH-1:0] ram_mem_q[DEPTH];
     logic [WIDTH-1:0] ram_rd_data_q;
 
@@ -36,6 +37,118 @@ module fsh_ram_1r1w #(
     assign rd_data = ram_rd_data_q;
   end : g_model
 
+`ifdef FSH_ASAP7_MACROS
+  if (MACRO_MAPPED) begin : g_macro
+    // Tile fakeregfile_128x64 by width and depth
+    localparam int MACRO_WIDTH = 64;
+    localparam int MACRO_DEPTH = 128;
+    localparam int MACRO_ADDR_W = 7;
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int TILE_WIDTH = COLS * MACRO_WIDTH;
+    localparam int TILE_ADDR_W = ADDR_W + MACRO_ADDR_W;
+
+    logic wr_valid_s1;
+    logic [ADDR_W-1:0] wr_addr_s1;
+    logic [WIDTH-1:0] wr_data_s1;
+    logic [TILE_ADDR_W-1:0] tile_wr_addr;
+    logic [ROW_W-1:0] tile_wr_row;
+    logic [MACRO_ADDR_W-1:0] tile_wr_word;
+    logic [TILE_WIDTH-1:0] tile_wr_data;
+    logic [TILE_ADDR_W-1:0] tile_rd_addr;
+    logic [ROW_W-1:0] tile_rd_row;
+    logic [MACRO_ADDR_W-1:0] tile_rd_word;
+    logic [TILE_WIDTH-1:0] tile_rd_data[ROWS];
+    logic rd_bypass;
+    logic rd_valid_s1;
+    logic rd_bypass_s1;
+    logic [WIDTH-1:0] rd_data_s1;
+    logic [WIDTH-1:0] rd_hold_q;
+
+    // Delay every write by one cycle. A read of the address written in the
+    // same cycle then finds the old word in the macro, as in the flop array,
+    // and a read one cycle after a write takes the word from this register
+    // because the macro output is undefined when both ports meet. The wrapper
+    // has no reset, so a random write can land at the first edge, before any
+    // write of the user, in an array whose contents are undefined anyway.
+    always_ff @(posedge clk) begin
+      wr_valid_s1 <= wr_en;
+      if (wr_en) begin
+        wr_addr_s1 <= wr_addr;
+        wr_data_s1 <= wr_data;
+      end
+    end
+
+    // Split the addresses into macro row and word
+    assign tile_wr_addr = TILE_ADDR_W'(wr_addr_s1);
+    assign tile_wr_row  = ROW_W'(tile_wr_addr[TILE_ADDR_W-1:MACRO_ADDR_W]);
+    assign tile_wr_word = tile_wr_addr[MACRO_ADDR_W-1:0];
+    assign tile_wr_data = TILE_WIDTH'(wr_data_s1);
+    assign tile_rd_addr = TILE_ADDR_W'(rd_addr);
+    assign tile_rd_row  = ROW_W'(tile_rd_addr[TILE_ADDR_W-1:MACRO_ADDR_W]);
+    assign tile_rd_word = tile_rd_addr[MACRO_ADDR_W-1:0];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_wen;
+      logic row_ren;
+
+      assign row_wen = wr_valid_s1 && (tile_wr_row == ROW_W'(row));
+      assign row_ren = rd_en && (tile_rd_row == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (row_ren),
+            .wen_in   (row_wen),
+            .raddr_in (tile_rd_word),
+            .waddr_in (tile_wr_word),
+            .wdata_in (tile_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rdata_out(tile_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end : g_col
+    end : g_row
+
+    // Track the read in flight
+    assign rd_bypass = wr_valid_s1 && (wr_addr_s1 == rd_addr);
+
+    always_ff @(posedge clk) begin
+      rd_valid_s1 <= rd_en;
+      if (rd_en) begin
+        rd_bypass_s1 <= rd_bypass;
+      end
+    end
+
+    // Select the row read
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] rd_row_s1;
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_s1 <= tile_rd_row;
+        end
+      end
+
+      assign rd_data_s1 = tile_rd_data[rd_row_s1][WIDTH-1:0];
+    end else begin : g_row_one
+      assign rd_data_s1 = tile_rd_data[0][WIDTH-1:0];
+    end
+
+    // Hold the read data until the next read. The macro output is defined
+    // only in the cycle after a read, so it is captured before it changes.
+    always_ff @(posedge clk) begin
+      if (rd_en && rd_bypass) begin
+        rd_hold_q <= wr_data_s1;
+      end else if (rd_valid_s1 && !rd_bypass_s1) begin
+        rd_hold_q <= rd_data_s1;
+      end
+    end
+
+    assign rd_data = (rd_valid_s1 && !rd_bypass_s1) ? rd_data_s1 : rd_hold_q;
+  end : g_macro
 `endif
 
 endmodule

@@ -13,13 +13,14 @@ module fsh_ram_sp #(
 );
 
 `ifdef FSH_ASAP7_MACROS
-
-  // Stop elaboration until the macro mapping exists
-  $error("fsh_ram_sp: no ASAP7 macro mapping for %0d x %0d", DEPTH, WIDTH);
-
+  // Keep arrays up to 4096 bits in flops
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam bit MACRO_MAPPED = (WIDTH * DEPTH) > FLOP_BITS_MAX;
 `else
+  localparam bit MACRO_MAPPED = 1'b0;
+`endif
 
-  if (1) begin : g_model
+  if (!MACRO_MAPPED) begin : g_model
     logic [WIDTH-1:0] ram_mem_q[DEPTH];
     logic [WIDTH-1:0] ram_rdata_q;
 
@@ -35,6 +36,81 @@ module fsh_ram_sp #(
     assign rdata = ram_rdata_q;
   end : g_model
 
+`ifdef FSH_ASAP7_MACROS
+  if (MACRO_MAPPED) begin : g_macro
+    // Tile fakeram7_256x32 by width and depth
+    localparam int MACRO_WIDTH = 32;
+    localparam int MACRO_DEPTH = 256;
+    localparam int MACRO_ADDR_W = 8;
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int TILE_WIDTH = COLS * MACRO_WIDTH;
+    localparam int TILE_ADDR_W = ADDR_W + MACRO_ADDR_W;
+
+    logic [TILE_ADDR_W-1:0] tile_addr;
+    logic [ROW_W-1:0] tile_row;
+    logic [MACRO_ADDR_W-1:0] tile_word;
+    logic [TILE_WIDTH-1:0] tile_wdata;
+    logic [TILE_WIDTH-1:0] tile_rdata[ROWS];
+    logic rd_valid_s1;
+    logic [WIDTH-1:0] rd_data_s1;
+    logic [WIDTH-1:0] rd_hold_q;
+
+    // Split the address into macro row and word
+    assign tile_addr  = TILE_ADDR_W'(addr);
+    assign tile_row   = ROW_W'(tile_addr[TILE_ADDR_W-1:MACRO_ADDR_W]);
+    assign tile_word  = tile_addr[MACRO_ADDR_W-1:0];
+    assign tile_wdata = TILE_WIDTH'(wdata);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_ce;
+
+      assign row_ce = en && (tile_row == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .ce_in  (row_ce),
+            .we_in  (we),
+            .addr_in(tile_word),
+            .wd_in  (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end : g_col
+    end : g_row
+
+    // Track the read in flight
+    always_ff @(posedge clk) begin
+      rd_valid_s1 <= en && !we;
+    end
+
+    // Select the row read
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] rd_row_s1;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          rd_row_s1 <= tile_row;
+        end
+      end
+
+      assign rd_data_s1 = tile_rdata[rd_row_s1][WIDTH-1:0];
+    end else begin : g_row_one
+      assign rd_data_s1 = tile_rdata[0][WIDTH-1:0];
+    end
+
+    // Hold the read data until the next read. The macro output is defined
+    // only in the cycle after a read, so it is captured before it changes.
+    always_ff @(posedge clk) begin
+      if (rd_valid_s1) begin
+        rd_hold_q <= rd_data_s1;
+      end
+    end
+
+    assign rdata = rd_valid_s1 ? rd_data_s1 : rd_hold_q;
+  end : g_macro
 `endif
 
 endmodule

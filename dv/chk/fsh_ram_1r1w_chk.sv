@@ -13,11 +13,6 @@ module fsh_ram_1r1w_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  // The macros return undefined data for a read of the address being written
-  a_no_collision :
-  assert property (!(wr_en && rd_en && (wr_addr == rd_addr)))
-  else $error("fsh_ram_1r1w_chk: read and write of address %0d in one cycle", rd_addr);
-
   // Addresses inside the array
   a_wr_addr_range :
   assert property (wr_en |-> int'(wr_addr) < DEPTH)

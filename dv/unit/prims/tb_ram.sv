@@ -59,11 +59,22 @@ module tb_ram #(
   int tp_reads;
   int sp_holds;
   int tp_holds;
+  int sp_read_after_write;
+  int tp_read_after_write;
+  int tp_same_cycle;
 
+  // Random words, with whole-word ones and zeros to show that every bit is written
   function automatic logic [WIDTH-1:0] random_data();
     logic [WIDTH+31:0] value = '0;
+    int pick = $urandom_range(9);
+    if (pick == 0) return '1;
+    if (pick == 1) return '0;
     for (int i = 0; i < WIDTH; i += 32) value = {value[WIDTH-1:0], $urandom};
     return value[WIDTH-1:0];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr();
+    return ADDR_W'($urandom_range(DEPTH - 1));
   endfunction
 
   function automatic void error(string message);
@@ -74,14 +85,25 @@ module tb_ram #(
   initial begin
     logic sp_checked;
     logic tp_checked;
+    logic sp_wrote;
+    logic tp_wrote;
+    logic [ADDR_W-1:0] sp_last_addr;
+    logic [ADDR_W-1:0] tp_last_addr;
     done = 1'b0;
     errors = 0;
     sp_reads = 0;
     tp_reads = 0;
     sp_holds = 0;
     tp_holds = 0;
+    sp_read_after_write = 0;
+    tp_read_after_write = 0;
+    tp_same_cycle = 0;
     sp_checked = 1'b0;
     tp_checked = 1'b0;
+    sp_wrote = 1'b0;
+    tp_wrote = 1'b0;
+    sp_last_addr = '0;
+    tp_last_addr = '0;
     sp_en = 1'b0;
     sp_we = 1'b0;
     sp_addr = '0;
@@ -104,20 +126,23 @@ module tb_ram #(
       end else begin
         sp_en = ($urandom_range(99) < 70);
         sp_we = ($urandom_range(99) < 40);
-        sp_addr = ADDR_W'($urandom_range(DEPTH - 1));
+        sp_addr = ($urandom_range(99) < 25) ? sp_last_addr : random_addr();
         tp_wr_en = ($urandom_range(99) < 50);
-        tp_wr_addr = ADDR_W'($urandom_range(DEPTH - 1));
+        tp_wr_addr = random_addr();
         tp_rd_en = ($urandom_range(99) < 60);
-        tp_rd_addr = ADDR_W'($urandom_range(DEPTH - 1));
-
-        // Units never read the word being written
-        if (tp_wr_en && tp_rd_en && tp_wr_addr == tp_rd_addr) begin
-          if (DEPTH > 1) tp_rd_addr = ADDR_W'((int'(tp_rd_addr) + 1) % DEPTH);
-          else tp_rd_en = 1'b0;
-        end
+        tp_rd_addr = random_addr();
+        if ($urandom_range(99) < 20) tp_rd_addr = tp_wr_addr;
+        else if ($urandom_range(99) < 25) tp_rd_addr = tp_last_addr;
       end
       sp_wdata   = random_data();
       tp_wr_data = random_data();
+
+      // Read data holds until the clock edge
+      #1;
+      if (sp_checked && sp_rdata != sp_expected)
+        error($sformatf("sp rdata %h before the edge, expected %h", sp_rdata, sp_expected));
+      if (tp_checked && tp_rd_data != tp_expected)
+        error($sformatf("1r1w rd_data %h before the edge, expected %h", tp_rd_data, tp_expected));
 
       // Model the edge
       @(posedge clk);
@@ -127,6 +152,7 @@ module tb_ram #(
         sp_expected = sp_model[sp_addr];
         sp_reads++;
         sp_checked = 1'b1;
+        if (sp_wrote && sp_addr == sp_last_addr) sp_read_after_write++;
       end else if (sp_checked) begin
         sp_holds++;
       end
@@ -134,22 +160,33 @@ module tb_ram #(
         tp_expected = tp_model[tp_rd_addr];
         tp_reads++;
         tp_checked = 1'b1;
+        if (tp_wr_en && tp_wr_addr == tp_rd_addr) tp_same_cycle++;
+        if (tp_wrote && tp_rd_addr == tp_last_addr) tp_read_after_write++;
       end else if (tp_checked) begin
         tp_holds++;
       end
       if (tp_wr_en) tp_model[tp_wr_addr] = tp_wr_data;
+      sp_wrote = sp_en && sp_we;
+      tp_wrote = tp_wr_en;
+      if (sp_wrote) sp_last_addr = sp_addr;
+      if (tp_wrote) tp_last_addr = tp_wr_addr;
       #1;
 
-      // Read data arrives, or holds, one cycle later
+      // Read data arrives one cycle after the read, or holds
       if (sp_checked && sp_rdata != sp_expected)
         error($sformatf("sp rdata %h, expected %h", sp_rdata, sp_expected));
       if (tp_checked && tp_rd_data != tp_expected)
         error($sformatf("1r1w rd_data %h, expected %h", tp_rd_data, tp_expected));
     end
 
-    if (sp_reads == 0 || tp_reads == 0 || sp_holds == 0 || tp_holds == 0) error("coverage hole");
-    $display("ram W=%0d D=%0d: %0d sp reads, %0d 1r1w reads, %0d errors", WIDTH, DEPTH, sp_reads,
-             tp_reads, errors);
+    if (sp_reads == 0 || tp_reads == 0 || sp_holds == 0 || tp_holds == 0 ||
+        sp_read_after_write == 0 || tp_read_after_write == 0 || tp_same_cycle == 0)
+      error("coverage hole");
+    $display("ram W=%0d D=%0d: sp %0d reads, %0d after a write", WIDTH, DEPTH, sp_reads,
+             sp_read_after_write);
+    $display("ram W=%0d D=%0d: 1r1w %0d reads, %0d after a write, %0d in the write cycle", WIDTH,
+             DEPTH, tp_reads, tp_read_after_write, tp_same_cycle);
+    $display("ram W=%0d D=%0d: %0d errors", WIDTH, DEPTH, errors);
     done = 1'b1;
   end
 
