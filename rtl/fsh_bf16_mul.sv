@@ -24,7 +24,6 @@ module fsh_bf16_mul
   localparam int SCALE_W = EXP_W + 2;
   localparam int BIAS = 127;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic signed [SCALE_W-1:0] SCALE_MAX = SCALE_W'(EXP_MAX);
   localparam logic signed [SCALE_W-1:0] COARSE_MIN = -SCALE_W'(RSHIFT_MAX);
 
   typedef struct packed {
@@ -128,48 +127,30 @@ module fsh_bf16_mul
 
   // Stage 2: normalize and round
 
-  logic [FRAME_W-1:0] coarse_frame;
-  logic extra;
-  logic [FRAME_W-1:0] frame;
-  logic signed [SCALE_W-1:0] exponent;
-  logic overflow;
-  logic [EXP_W-1:0] exp_field;
-  logic [SIG_W-1:0] mantissa;
-  logic guard;
-  logic sticky;
-  logic round_up;
-  logic [30:0] rounded;
   logic [31:0] product_d;
+  logic [31:0] product_s2;
 
-  assign coarse_frame = {{RSHIFT_MAX{1'b0}}, multiply_s1.product} << multiply_s1.shift;
-  assign extra = !coarse_frame[FRAME_W-1] && multiply_s1.extra_allowed;
-  assign frame = extra ? coarse_frame << 1 : coarse_frame;
-  assign exponent = multiply_s1.exponent - SCALE_W'(extra);
-
-  assign overflow = frame[FRAME_W-1] && exponent >= SCALE_MAX;
-  assign exp_field = frame[FRAME_W-1] ? exponent[EXP_W-1:0] : '0;
-  assign mantissa = frame[FRAME_W-1-:SIG_W];
-  assign guard = frame[FRAME_W-1-SIG_W];
-  assign sticky = |frame[FRAME_W-2-SIG_W:0];
-
-  // carry out of the fraction moves into the exponent field
-  assign round_up = guard && (sticky || mantissa[0]);
-  assign rounded = {exp_field, mantissa[FRAC_W-1:0]} + 31'(round_up);
-
-  always_comb begin
-    if (multiply_s1.special.nan) begin
-      product_d = FP32_QNAN;
-    end else if (multiply_s1.special.infinity || overflow) begin
-      product_d = {multiply_s1.sign, EXP_MAX, FRAC_W'(0)};
-    end else if (multiply_s1.special.zero) begin
-      product_d = {multiply_s1.sign, 31'(0)};
-    end else begin
-      product_d = {multiply_s1.sign, rounded};
-    end
-  end
+  fsh_fp32_round #(
+      .PROD_W     (PROD_W),
+      .ROUND_STAGE(1'b0)
+  ) u_round (
+      .clk          (clk),
+      .en           (en),
+      .nan          (multiply_s1.special.nan),
+      .infinity     (multiply_s1.special.infinity),
+      .zero         (multiply_s1.special.zero),
+      .sign         (multiply_s1.sign),
+      .product      (multiply_s1.product),
+      .exponent     (multiply_s1.exponent),
+      .shift        (multiply_s1.shift),
+      .extra_allowed(multiply_s1.extra_allowed),
+      .result       (product_d)
+  );
 
   always_ff @(posedge clk) begin
-    if (en) product <= product_d;
+    if (en) product_s2 <= product_d;
   end
+
+  assign product = product_s2;
 
 endmodule

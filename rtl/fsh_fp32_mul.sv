@@ -22,7 +22,6 @@ module fsh_fp32_mul
   localparam int SCALE_W = EXP_W + 2;
   localparam int BIAS = 127;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic signed [SCALE_W-1:0] SCALE_MAX = SCALE_W'(EXP_MAX);
   localparam logic signed [SCALE_W-1:0] COARSE_MIN = -SCALE_W'(RSHIFT_MAX);
 
   typedef struct packed {
@@ -45,16 +44,6 @@ module fsh_fp32_mul
     logic [SHIFT_W-1:0]        shift;
     logic                      extra_allowed;
   } multiply_t;
-
-  typedef struct packed {
-    special_t         special;
-    logic             sign;
-    logic             overflow;
-    logic [EXP_W-1:0] exponent;
-    logic [SIG_W-1:0] mantissa;
-    logic             guard;
-    logic             sticky;
-  } normal_t;
 
   if (STAGES != FP_MUL_STAGES) begin : g_depth_check
     $error("fsh_fp32_mul has %0d stages, fsh_pkg expects %0d", STAGES, FP_MUL_STAGES);
@@ -141,58 +130,32 @@ module fsh_fp32_mul
     if (en) multiply_s1 <= multiply_d;
   end
 
-  // Stage 2: normalize
+  // Stages 2 and 3: normalize, then round
 
-  logic [FRAME_W-1:0] coarse_frame;
-  logic extra;
-  logic [FRAME_W-1:0] frame;
-  logic signed [SCALE_W-1:0] exponent;
-  normal_t normal_d;
-  normal_t normal_s2;
-
-  assign coarse_frame = {{RSHIFT_MAX{1'b0}}, multiply_s1.product} << multiply_s1.shift;
-  assign extra = !coarse_frame[FRAME_W-1] && multiply_s1.extra_allowed;
-  assign frame = extra ? coarse_frame << 1 : coarse_frame;
-  assign exponent = multiply_s1.exponent - SCALE_W'(extra);
-
-  always_comb begin
-    normal_d.special = multiply_s1.special;
-    normal_d.sign = multiply_s1.sign;
-    normal_d.overflow = frame[FRAME_W-1] && exponent >= SCALE_MAX;
-    normal_d.exponent = frame[FRAME_W-1] ? exponent[EXP_W-1:0] : '0;
-    normal_d.mantissa = frame[FRAME_W-1-:SIG_W];
-    normal_d.guard = frame[PROD_W];
-    normal_d.sticky = |frame[PROD_W-1:0];
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) normal_s2 <= normal_d;
-  end
-
-  // Stage 3: round
-
-  logic round_up;
-  logic [30:0] rounded;
   logic [31:0] product_d;
+  logic [31:0] product_s3;
 
-  // carry out of the fraction moves into the exponent field
-  assign round_up = normal_s2.guard && (normal_s2.sticky || normal_s2.mantissa[0]);
-  assign rounded  = {normal_s2.exponent, normal_s2.mantissa[FRAC_W-1:0]} + 31'(round_up);
-
-  always_comb begin
-    if (normal_s2.special.nan) begin
-      product_d = FP32_QNAN;
-    end else if (normal_s2.special.infinity || normal_s2.overflow) begin
-      product_d = {normal_s2.sign, EXP_MAX, FRAC_W'(0)};
-    end else if (normal_s2.special.zero) begin
-      product_d = {normal_s2.sign, 31'(0)};
-    end else begin
-      product_d = {normal_s2.sign, rounded};
-    end
-  end
+  fsh_fp32_round #(
+      .PROD_W     (PROD_W),
+      .ROUND_STAGE(1'b1)
+  ) u_round (
+      .clk          (clk),
+      .en           (en),
+      .nan          (multiply_s1.special.nan),
+      .infinity     (multiply_s1.special.infinity),
+      .zero         (multiply_s1.special.zero),
+      .sign         (multiply_s1.sign),
+      .product      (multiply_s1.product),
+      .exponent     (multiply_s1.exponent),
+      .shift        (multiply_s1.shift),
+      .extra_allowed(multiply_s1.extra_allowed),
+      .result       (product_d)
+  );
 
   always_ff @(posedge clk) begin
-    if (en) product <= product_d;
+    if (en) product_s3 <= product_d;
   end
+
+  assign product = product_s3;
 
 endmodule

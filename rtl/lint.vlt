@@ -4,7 +4,6 @@ lint_off -rule UNUSEDPARAM -file "*/fsh_pkg.sv"
 
 // The hidden bit of a rounded significand is implied by the exponent field
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_fp32_add.sv" -match "*'mantissa'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fsh_bf16_mul.sv" -match "*'mantissa'*"
 
 // The exponent differences keep their borrow bit, but the swap decision uses a compare
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_fp32_add.sv" -match "*'a_minus_b'*"

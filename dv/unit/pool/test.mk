@@ -5,8 +5,9 @@ TESTS += pool
 POOL_DIR   := dv/unit/pool
 POOL_BUILD := $(BUILD)/pool
 POOL_SEEDS := 1 2
-POOL_RTL   := rtl/fsh_pkg.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_mul.sv rtl/fsh_fp16_to_fp32.sv \
-              rtl/fsh_bf16_to_fp32.sv rtl/fsh_u8_to_fp32.sv rtl/fsh_fp32_to_bf16.sv \
+POOL_RTL   := rtl/fsh_pkg.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul.sv \
+              rtl/fsh_fp16_to_fp32.sv rtl/fsh_bf16_to_fp32.sv rtl/fsh_u8_to_fp32.sv \
+              rtl/fsh_fp32_to_bf16.sv \
               rtl/fsh_deq.sv rtl/fsh_pool.sv
 POOL_CHK   := dv/chk/fsh_deq_chk.sv dv/chk/fsh_pool_chk.sv
 POOL_TB    := $(POOL_DIR)/tb_pool.sv
