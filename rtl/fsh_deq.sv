@@ -39,12 +39,14 @@ module fsh_deq
   logic [LANES-1:0] lane_mask;
   logic quantized;
   lanes_t element_d;
-  pctl_t ctl_d;
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
-  assign quantized = rob_deq_piece.fmt == FMT_INT8 || rob_deq_piece.fmt == FMT_INT4;
+  assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
   assign lane_mask = pool_lane_mask(
-      rob_deq_piece.meta.dim, rob_deq_piece.chunk, rob_deq_piece.fmt == FMT_FP32, rob_deq_piece.half
+      rob_deq_piece.ctl.meta.dim,
+      rob_deq_piece.ctl.chunk,
+      rob_deq_piece.ctl.fmt == FMT_FP32,
+      rob_deq_piece.ctl.half
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -56,7 +58,7 @@ module fsh_deq
 
     // INT4 element 2k is the low nibble of byte k, so element l sits at bit 4l
     assign half_word = window[16*lane+:16];
-    assign quant = (rob_deq_piece.fmt == FMT_INT4) ? {4'h0, window[4*lane+:4]} : window[8*lane+:8];
+    assign quant = (rob_deq_piece.ctl.fmt == FMT_INT4) ? {4'h0, window[4*lane+:4]} : window[8*lane+:8];
 
     fsh_fp16_to_fp32 u_fp16 (
         .fp16(half_word),
@@ -75,7 +77,7 @@ module fsh_deq
 
     // An FP32 piece fills the lanes of its own half
     always_comb begin
-      unique case (rob_deq_piece.fmt)
+      unique case (rob_deq_piece.ctl.fmt)
         FMT_FP32: element_d[lane] = window[32*(lane%HALF_LANES)+:32];
         FMT_FP16: element_d[lane] = from_fp16;
         FMT_BF16: element_d[lane] = from_bf16;
@@ -83,23 +85,6 @@ module fsh_deq
       endcase
       if (!lane_mask[lane]) element_d[lane] = '0;
     end
-  end
-
-  always_comb begin
-    ctl_d.meta = rob_deq_piece.meta;
-    ctl_d.feature = rob_deq_piece.feature;
-    ctl_d.fmt = rob_deq_piece.fmt;
-    ctl_d.mode = rob_deq_piece.mode;
-    ctl_d.recip = rob_deq_piece.recip;
-    ctl_d.empty = rob_deq_piece.empty;
-    ctl_d.poison = rob_deq_piece.poison;
-    ctl_d.err = rob_deq_piece.err;
-    ctl_d.first_row = rob_deq_piece.first_row;
-    ctl_d.last_row = rob_deq_piece.last_row;
-    ctl_d.chunk = rob_deq_piece.chunk;
-    ctl_d.half = rob_deq_piece.half;
-    ctl_d.acc = rob_deq_piece.acc;
-    ctl_d.weight = rob_deq_piece.weight;
   end
 
   logic valid_s1;
@@ -120,7 +105,7 @@ module fsh_deq
   // gives every format the same depth.
   always_ff @(posedge clk) begin
     if (en) begin
-      ctl_s1 <= ctl_d;
+      ctl_s1 <= rob_deq_piece.ctl;
       scale_s1 <= quantized ? rob_deq_piece.scale : FP32_ONE;
       bias_s1 <= quantized ? rob_deq_piece.bias : FP32_NEG_ZERO;
       element_s1 <= element_d;

@@ -229,23 +229,28 @@ package fsh_pkg;
     logic [2:0]             sb_word;
   } rowreq_t;
 
+  // Piece control, carried from the reorder buffer through pooling
+  typedef struct packed {
+    smeta_t             meta;
+    logic [FEAT_W-1:0]  feature;
+    fmt_e               fmt;
+    mode_e              mode;
+    logic [31:0]        recip;
+    logic               empty;
+    logic               poison;
+    err_e               err;
+    logic               first_row;
+    logic               last_row;
+    logic [CHUNK_W-1:0] chunk;
+    logic               half;
+    logic [ACC_W-1:0]   acc;
+    logic [31:0]        weight;
+  } pctl_t;
+
   // Row piece, reorder buffer release to dequantizer
   typedef struct packed {
-    smeta_t                          meta;
-    logic [FEAT_W-1:0]               feature;
-    fmt_e                            fmt;
-    mode_e                           mode;
-    logic [31:0]                     recip;
-    logic                            empty;
-    logic                            poison;
-    err_e                            err;
-    logic                            first_row;
-    logic                            last_row;
-    logic [CHUNK_W-1:0]              chunk;
-    logic                            half;
+    pctl_t                           ctl;
     logic                            last_piece;
-    logic [ACC_W-1:0]                acc;
-    logic [31:0]                     weight;
     logic [31:0]                     scale;
     logic [31:0]                     bias;
     logic [REL_GRAN_W-1:0]           gran;
@@ -267,23 +272,6 @@ package fsh_pkg;
   localparam int DEQ_STAGES = 1 + FP_MUL_STAGES + FP_ADD_STAGES;
   localparam int POOL_STAGES = 2 * FP_MUL_STAGES + FP_ADD_STAGES + 2;
   localparam int POOL_GROUPS = POOL_LANES / DIM_STEP;
-
-  typedef struct packed {
-    smeta_t             meta;
-    logic [FEAT_W-1:0]  feature;
-    fmt_e               fmt;
-    mode_e              mode;
-    logic [31:0]        recip;
-    logic               empty;
-    logic               poison;
-    err_e               err;
-    logic               first_row;
-    logic               last_row;
-    logic [CHUNK_W-1:0] chunk;
-    logic               half;
-    logic [ACC_W-1:0]   acc;
-    logic [31:0]        weight;
-  } pctl_t;
 
   typedef struct packed {
     pctl_t                    ctl;
@@ -425,8 +413,9 @@ package fsh_pkg;
     dim_value = (int'(dim) + 1) * DIM_STEP;
   endfunction
 
+  // Chunks of POOL_LANES elements in a row of D elements
   function automatic int unsigned pool_chunks(logic [DIM_W-1:0] dim);
-    pool_chunks = (int'(dim) + 4) / 4;
+    pool_chunks = (int'(dim) >> $clog2(POOL_GROUPS)) + 1;
   endfunction
 
 endpackage

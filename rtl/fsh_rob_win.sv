@@ -221,7 +221,7 @@ module fsh_rob_win
   assign bagq_serial = bagq_feature0 ? next_serial_q : next_serial_q - SERIAL_W'(1);
   assign bagq_fp32 = (bagq_bag.fmt == FMT_FP32);
   assign bagq_chunks = CHUNKS_W'(pool_chunks(bagq_bag.meta.dim));
-  assign bagq_pieces = bagq_fp32 ? PIECES_W'((int'(bagq_bag.meta.dim) + 2) / 2)
+  assign bagq_pieces = bagq_fp32 ? PIECES_W'((int'(bagq_bag.meta.dim) >> 1) + 1)
                                  : PIECES_W'(bagq_chunks);
 
   always_comb begin

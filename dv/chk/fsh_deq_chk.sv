@@ -18,22 +18,7 @@ module fsh_deq_chk
   logic [POOL_LANES-1:0] out_nan_bad;
   logic [POOL_LANES-1:0] upper_mask;
 
-  always_comb begin
-    in_ctl.meta = rob_deq_piece.meta;
-    in_ctl.feature = rob_deq_piece.feature;
-    in_ctl.fmt = rob_deq_piece.fmt;
-    in_ctl.mode = rob_deq_piece.mode;
-    in_ctl.recip = rob_deq_piece.recip;
-    in_ctl.empty = rob_deq_piece.empty;
-    in_ctl.poison = rob_deq_piece.poison;
-    in_ctl.err = rob_deq_piece.err;
-    in_ctl.first_row = rob_deq_piece.first_row;
-    in_ctl.last_row = rob_deq_piece.last_row;
-    in_ctl.chunk = rob_deq_piece.chunk;
-    in_ctl.half = rob_deq_piece.half;
-    in_ctl.acc = rob_deq_piece.acc;
-    in_ctl.weight = rob_deq_piece.weight;
-  end
+  assign in_ctl = rob_deq_piece.ctl;
 
   // Shadow the piece control through the enabled pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,7 +45,9 @@ module fsh_deq_chk
     end
   end
 
-  assign upper_mask = pool_lane_mask(rob_deq_piece.meta.dim, rob_deq_piece.chunk, 1'b0, 1'b0);
+  assign upper_mask = pool_lane_mask(
+      rob_deq_piece.ctl.meta.dim, rob_deq_piece.ctl.chunk, 1'b0, 1'b0
+  );
 
   // Skip the first edge, which can come before any reset edge in simulation
   bit edge_seen = 1'b0;
@@ -93,16 +80,16 @@ module fsh_deq_chk
 
   // Legal pieces
   a_format :
-  assert property (rob_deq_valid |-> rob_deq_piece.fmt <= FMT_INT4)
-  else $error("fsh_deq_chk: piece format %0d", rob_deq_piece.fmt);
+  assert property (rob_deq_valid |-> rob_deq_piece.ctl.fmt <= FMT_INT4)
+  else $error("fsh_deq_chk: piece format %0d", rob_deq_piece.ctl.fmt);
 
   a_chunk :
-  assert property (rob_deq_valid |-> rob_deq_piece.chunk <= CHUNK_W'(rob_deq_piece.meta.dim >> 2))
-  else $error("fsh_deq_chk: chunk %0d beyond D", rob_deq_piece.chunk);
+  assert property (rob_deq_valid |-> rob_deq_piece.ctl.chunk <= CHUNK_W'(rob_deq_piece.ctl.meta.dim >> 2))
+  else $error("fsh_deq_chk: chunk %0d beyond D", rob_deq_piece.ctl.chunk);
 
   a_half :
-  assert property (rob_deq_valid && !rob_deq_piece.empty && rob_deq_piece.fmt == FMT_FP32 &&
-                   rob_deq_piece.half |-> upper_mask[POOL_LANES/2])
+  assert property (rob_deq_valid && !rob_deq_piece.ctl.empty && rob_deq_piece.ctl.fmt == FMT_FP32 &&
+                   rob_deq_piece.ctl.half |-> upper_mask[POOL_LANES/2])
   else $error("fsh_deq_chk: FP32 upper half beyond D");
 
   // Canonical NaN only

@@ -369,42 +369,42 @@ module tb_pool;
     int   acc;
     decode(entry.pieces[entry.next], bags[b].chunks, row, chunk, half);
     piece = random_piece();
-    piece.meta.job = JOB_W'(bags[b].job);
-    piece.meta.serial = SERIAL_W'(bags[b].serial);
-    piece.meta.sample = SAMPLE_W'(bags[b].sample);
-    piece.meta.last_sample = bags[b].last_sample[0];
-    piece.meta.last_feature = FEAT_W'(bags[b].last_feature);
-    piece.meta.dim = DIM_W'(bags[b].dim);
-    piece.meta.out_bf16 = bags[b].out_bf16[0];
-    piece.meta.dense_first = bags[b].dense_first[0];
-    piece.feature = FEAT_W'(bags[b].feature);
-    piece.fmt = fmt_e'(bags[b].fmt);
-    piece.mode = mode_e'(bags[b].mode);
-    piece.recip = bags[b].recip;
-    piece.chunk = CHUNK_W'(chunk);
-    piece.half = half[0];
+    piece.ctl.meta.job = JOB_W'(bags[b].job);
+    piece.ctl.meta.serial = SERIAL_W'(bags[b].serial);
+    piece.ctl.meta.sample = SAMPLE_W'(bags[b].sample);
+    piece.ctl.meta.last_sample = bags[b].last_sample[0];
+    piece.ctl.meta.last_feature = FEAT_W'(bags[b].last_feature);
+    piece.ctl.meta.dim = DIM_W'(bags[b].dim);
+    piece.ctl.meta.out_bf16 = bags[b].out_bf16[0];
+    piece.ctl.meta.dense_first = bags[b].dense_first[0];
+    piece.ctl.feature = FEAT_W'(bags[b].feature);
+    piece.ctl.fmt = fmt_e'(bags[b].fmt);
+    piece.ctl.mode = mode_e'(bags[b].mode);
+    piece.ctl.recip = bags[b].recip;
+    piece.ctl.chunk = CHUNK_W'(chunk);
+    piece.ctl.half = half[0];
     piece.last_piece = entry.next + 1 == entry.pieces.size() ||
         entry.pieces[entry.next+1] / 16 != entry.pieces[entry.next] / 16;
     expect_data = '0;
     expect_mask = '0;
     if (row < 0) begin
-      piece.empty = 1'b1;
-      piece.poison = bags[b].poison[0];
-      piece.err = err_e'(bags[b].err);
-      piece.first_row = 1'b1;
-      piece.last_row = 1'b1;
-      piece.half = 1'b0;
+      piece.ctl.empty = 1'b1;
+      piece.ctl.poison = bags[b].poison[0];
+      piece.ctl.err = err_e'(bags[b].err);
+      piece.ctl.first_row = 1'b1;
+      piece.ctl.last_row = 1'b1;
+      piece.ctl.half = 1'b0;
       return piece;
     end
     r = bags[b].first_row + row;
     acc = acc_of[b*CHUNKS_MAX+chunk];
-    piece.empty = 1'b0;
-    piece.poison = row_poison[r][0];
-    piece.err = err_e'(row_err[r]);
-    piece.first_row = row == 0;
-    piece.last_row = row == bags[b].rows - 1;
-    piece.acc = ACC_W'(acc);
-    piece.weight = row_weight[r];
+    piece.ctl.empty = 1'b0;
+    piece.ctl.poison = row_poison[r][0];
+    piece.ctl.err = err_e'(row_err[r]);
+    piece.ctl.first_row = row == 0;
+    piece.ctl.last_row = row == bags[b].rows - 1;
+    piece.ctl.acc = ACC_W'(acc);
+    piece.ctl.weight = row_weight[r];
     piece.scale = row_scale[r];
     piece.bias = row_bias[r];
 
@@ -420,7 +420,8 @@ module tb_pool;
     end
     if (!row_poison[r]) begin
       gran_seen[bags[b].fmt][piece.gran]++;
-      expect_mask = pool_lane_mask(piece.meta.dim, piece.chunk, piece.fmt == FMT_FP32, piece.half);
+      expect_mask = pool_lane_mask(piece.ctl.meta.dim, piece.ctl.chunk, piece.ctl.fmt == FMT_FP32,
+                                   piece.ctl.half);
       for (int lane = 0; lane < POOL_LANES; lane++) begin
         if (expect_mask[lane]) begin
           expect_data[32*lane+:32] = row_value[r][32*(chunk*POOL_LANES+lane)+:32];
@@ -434,25 +435,6 @@ module tb_pool;
     logic [(($bits(rel_t) + 31) / 32)*32-1:0] bits;
     for (int i = 0; i < $bits(bits); i += 32) bits[i+:32] = $urandom;
     return rel_t'(bits[$bits(rel_t)-1:0]);
-  endfunction
-
-  function automatic pctl_t piece_control(rel_t piece);
-    pctl_t ctl;
-    ctl.meta = piece.meta;
-    ctl.feature = piece.feature;
-    ctl.fmt = piece.fmt;
-    ctl.mode = piece.mode;
-    ctl.recip = piece.recip;
-    ctl.empty = piece.empty;
-    ctl.poison = piece.poison;
-    ctl.err = piece.err;
-    ctl.first_row = piece.first_row;
-    ctl.last_row = piece.last_row;
-    ctl.chunk = piece.chunk;
-    ctl.half = piece.half;
-    ctl.acc = piece.acc;
-    ctl.weight = piece.weight;
-    return ctl;
   endfunction
 
   // Admit the head bag when accumulators and the shared multiplier allow
@@ -580,7 +562,7 @@ module tb_pool;
       end
       rob_deq_valid <= 1'b1;
       rob_deq_piece <= piece;
-      deq_ctl_q.push_back(piece_control(piece));
+      deq_ctl_q.push_back(piece.ctl);
       deq_data_q.push_back(expect_data);
       deq_mask_q.push_back(expect_mask);
       pieces_issued++;

@@ -69,6 +69,8 @@ module tb_rob;
   logic [SERIAL_W-1:0] granted_out;
   logic [SERIAL_W-1:0] written_out;
   logic stray;
+  logic cmd_ar_valid;
+  logic [CTRL_TAG_W-1:0] cmd_ar_tag;
 
   fsh_issue #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
@@ -85,6 +87,8 @@ module tb_rob;
       .idx_issue_creq_valid   (idx_creq_valid_q),
       .issue_idx_creq_ready   (issue_idx_creq_ready),
       .idx_issue_creq         (idx_creq_q),
+      .issue_cmd_ar_valid     (cmd_ar_valid),
+      .issue_cmd_ar_tag       (cmd_ar_tag),
       .m_axi_rd_arvalid       (arvalid),
       .m_axi_rd_arready       (arready_q),
       .m_axi_rd_araddr        (araddr),
@@ -452,6 +456,36 @@ module tb_rob;
     return make_creq(req, tag, page + longint'(start) * 64, len);
   endfunction
 
+  // Command processor reads are reported in request order, a cycle after the address handshake
+  logic [CTRL_TAG_W-1:0] cmd_ar_tags[$];
+  logic cmd_ar_expect_q;
+  logic [CTRL_TAG_W-1:0] cmd_ar_tag_q;
+  int cmd_ar_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_ar_tags.delete();
+      cmd_ar_expect_q <= 1'b0;
+    end else begin
+      if (cmd_creq_valid_q && issue_cmd_creq_ready) cmd_ar_tags.push_back(cmd_creq_q.tag);
+      if (cmd_ar_valid !== cmd_ar_expect_q) begin
+        fail($sformatf(
+             "command processor address report %b, expected %b", cmd_ar_valid, cmd_ar_expect_q));
+      end else if (cmd_ar_valid) begin
+        cmd_ar_seen++;
+        if (cmd_ar_tag !== cmd_ar_tag_q)
+          fail($sformatf(
+               "command processor address report tag %0h, ARID tag %0h", cmd_ar_tag, cmd_ar_tag_q));
+        if (cmd_ar_tags.size() == 0) fail("command processor address report without a request");
+        else if (cmd_ar_tags.pop_front() !== cmd_ar_tag)
+          fail($sformatf("command processor read tag %0h reported out of order", cmd_ar_tag));
+      end
+      cmd_ar_expect_q <= arvalid[0] && arready_q[0] && arid[0][AXI_ID_W-1] &&
+          (arid[0][CTRL_TAG_W+:CTRL_REQ_W] == CREQ_CMD);
+      cmd_ar_tag_q <= arid[0][CTRL_TAG_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_creq_valid_q <= 1'b0;
@@ -673,13 +707,13 @@ module tb_rob;
     int half;
     int gran;
 
-    key = key_of(int'(pc.meta.job), int'(pc.meta.sample), int'(pc.feature));
+    key = key_of(int'(pc.ctl.meta.job), int'(pc.ctl.meta.sample), int'(pc.ctl.feature));
     if (!bag_of.exists(key)) begin
       fail($sformatf(
            "piece of unknown bag job %0d sample %0d feature %0d",
-           pc.meta.job,
-           pc.meta.sample,
-           pc.feature
+           pc.ctl.meta.job,
+           pc.ctl.meta.sample,
+           pc.ctl.feature
            ));
       return;
     end
@@ -697,18 +731,18 @@ module tb_rob;
 
     // Admission rules seen at release
     if (b.sample >= granted) fail($sformatf("bag %0d released before its sample owns a slot", bi));
-    if (pc.meta.serial !== SERIAL_W'(b.sample))
-      fail($sformatf("bag %0d serial %0d", bi, pc.meta.serial));
-    if ((pc.fmt !== b.fmt) || (pc.mode !== b.mode) || (pc.recip !== b.recip) ||
-        (pc.meta.last_feature !== FEAT_W'(b.last_feature)) || (pc.meta.dim !== DIM_W'(d / 16 - 1))) begin
+    if (pc.ctl.meta.serial !== SERIAL_W'(b.sample))
+      fail($sformatf("bag %0d serial %0d", bi, pc.ctl.meta.serial));
+    if ((pc.ctl.fmt !== b.fmt) || (pc.ctl.mode !== b.mode) || (pc.ctl.recip !== b.recip) ||
+        (pc.ctl.meta.last_feature !== FEAT_W'(b.last_feature)) || (pc.ctl.meta.dim !== DIM_W'(d / 16 - 1))) begin
       fail($sformatf("bag %0d fields", bi));
     end
 
     if (empty) begin
       chunk = pidx;
-      if ((pc.empty !== 1'b1) || (pc.chunk !== CHUNK_W'(chunk)) || (pc.first_row !== 1'b1) ||
-          (pc.last_row !== 1'b1) || (pc.last_piece !== (pidx == b.pieces - 1)) ||
-          (pc.poison !== b.poison) || (pc.err !== b.err)) begin
+      if ((pc.ctl.empty !== 1'b1) || (pc.ctl.chunk !== CHUNK_W'(chunk)) || (pc.ctl.first_row !== 1'b1) ||
+          (pc.ctl.last_row !== 1'b1) || (pc.last_piece !== (pidx == b.pieces - 1)) ||
+          (pc.ctl.poison !== b.poison) || (pc.ctl.err !== b.err)) begin
         fail($sformatf("empty bag %0d piece %0d", bi, pidx));
       end
     end else begin
@@ -724,22 +758,22 @@ module tb_rob;
       gran = (off / 16) % 4;
       poison = b.poison || rows[r].poison || row_rd_err(r);
       err = err_merge(err_merge(b.err, rows[r].err), row_rd_err(r) ? ERR_RD : ERR_NONE);
-      if ((pc.empty !== 1'b0) || (pc.chunk !== CHUNK_W'(chunk)) || (pc.half !== half[0]) ||
-          (pc.first_row !== (r == b.row0)) || (pc.last_row !== (r == b.row0 + b.rows - 1)) ||
-          (pc.last_piece !== (p == np - 1)) || (pc.poison !== poison) || (pc.err !== err) ||
-          (pc.weight !== rows[r].weight) || (pc.gran !== REL_GRAN_W'(gran))) begin
+      if ((pc.ctl.empty !== 1'b0) || (pc.ctl.chunk !== CHUNK_W'(chunk)) || (pc.ctl.half !== half[0]) ||
+          (pc.ctl.first_row !== (r == b.row0)) || (pc.ctl.last_row !== (r == b.row0 + b.rows - 1)) ||
+          (pc.last_piece !== (p == np - 1)) || (pc.ctl.poison !== poison) || (pc.ctl.err !== err) ||
+          (pc.ctl.weight !== rows[r].weight) || (pc.gran !== REL_GRAN_W'(gran))) begin
         fail($sformatf(
              "bag %0d row %0d piece %0d fields: chunk %0d half %0d first %0d last %0d lp %0d poison %0d err %0d gran %0d",
              bi,
              r - b.row0,
              p,
-             pc.chunk,
-             pc.half,
-             pc.first_row,
-             pc.last_row,
+             pc.ctl.chunk,
+             pc.ctl.half,
+             pc.ctl.first_row,
+             pc.ctl.last_row,
              pc.last_piece,
-             pc.poison,
-             pc.err,
+             pc.ctl.poison,
+             pc.ctl.err,
              pc.gran
              ));
       end
@@ -747,16 +781,17 @@ module tb_rob;
       // Accumulator ownership and the multiplier barrier
       if (bags[bi].acc[chunk] < 0) begin
         for (int c = 0; c < 4; c++) begin
-          if (bags[bi].acc[c] == int'(pc.acc))
-            fail($sformatf("bag %0d uses accumulator %0d twice", bi, pc.acc));
+          if (bags[bi].acc[c] == int'(pc.ctl.acc))
+            fail($sformatf("bag %0d uses accumulator %0d twice", bi, pc.ctl.acc));
         end
-        if ((acc_owner[pc.acc] >= 0) && (acc_owner[pc.acc] != bi)) begin
+        if ((acc_owner[pc.ctl.acc] >= 0) && (acc_owner[pc.ctl.acc] != bi)) begin
           fail($sformatf(
-               "bag %0d took accumulator %0d held by bag %0d", bi, pc.acc, acc_owner[pc.acc]));
+               "bag %0d took accumulator %0d held by bag %0d", bi, pc.ctl.acc, acc_owner[pc.ctl.acc]
+               ));
         end
-        bags[bi].acc[chunk] = int'(pc.acc);
-        acc_owner[pc.acc]   = bi;
-      end else if (bags[bi].acc[chunk] != int'(pc.acc)) begin
+        bags[bi].acc[chunk]   = int'(pc.ctl.acc);
+        acc_owner[pc.ctl.acc] = bi;
+      end else if (bags[bi].acc[chunk] != int'(pc.ctl.acc)) begin
         fail($sformatf("bag %0d chunk %0d moved accumulator", bi, chunk));
       end
       for (int a = 0; a < NUM_ACC; a++) begin
@@ -778,21 +813,21 @@ module tb_rob;
       // Spacing in enabled cycles
       for (int h = 0; h < 2; h++) begin
         if (!fp32 || (h == half)) begin
-          if (en_count - last_take[pc.acc][h] < FP_ADD_STAGES) begin
+          if (en_count - last_take[pc.ctl.acc][h] < FP_ADD_STAGES) begin
             fail($sformatf(
                  "accumulator %0d lanes %0d reused after %0d cycles",
-                 pc.acc,
+                 pc.ctl.acc,
                  h,
-                 en_count - last_take[pc.acc][h]
+                 en_count - last_take[pc.ctl.acc][h]
                  ));
           end
-          last_take[pc.acc][h] = en_count;
+          last_take[pc.ctl.acc][h] = en_count;
         end
       end
 
       // The last piece of the bag into an accumulator frees it
       if ((r == b.row0 + b.rows - 1) && (!fp32 || (half == 1) || (p == np - 1))) begin
-        acc_owner[pc.acc] = -1;
+        acc_owner[pc.ctl.acc] = -1;
       end
 
       // Data and scale of good rows
@@ -1296,6 +1331,9 @@ module tb_rob;
     end
     if (strays_sent != strays_seen)
       fail($sformatf("%0d strays sent, %0d flagged", strays_sent, strays_seen));
+    if (cmd_ar_tags.size() != 0)
+      fail($sformatf("%0d command processor reads never reported", cmd_ar_tags.size()));
+    $display("rob: %0d command processor address handshakes reported", cmd_ar_seen);
     $display("rob: %0d strays flagged, %0d control reads, %0d row and control addresses",
              strays_seen, ctl_done, ar_count);
     if (errors == 0) $display("PASS rob");
