@@ -20,7 +20,8 @@ module fsh_fifo #(
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
   localparam logic [LEVEL_W-1:0] LEVEL_FULL = LEVEL_W'(DEPTH);
 
-  logic [WIDTH-1:0] fifo_mem_q[DEPTH];
+  // Keep entries in a packed array so synthesis builds flops, not a RAM
+  logic [DEPTH-1:0][WIDTH-1:0] fifo_mem_q;
   logic [PTR_W-1:0] fifo_wr_ptr_q;
   logic [PTR_W-1:0] fifo_rd_ptr_q;
   logic [LEVEL_W-1:0] fifo_level_d;
