@@ -13,13 +13,20 @@ module fsh_ram_1r1w_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // Skip the first edge. The wrapper has no reset, and in simulation a
+  // reset synchronizer that starts at zero gives its users no reset edge,
+  // so their flops still hold random values until this edge resets them.
+  logic past_first_edge = 1'b0;
+
+  always @(posedge clk) past_first_edge <= 1'b1;
+
   // Addresses inside the array
   a_wr_addr_range :
-  assert property (wr_en |-> int'(wr_addr) < DEPTH)
+  assert property (past_first_edge && wr_en |-> int'(wr_addr) < DEPTH)
   else $error("fsh_ram_1r1w_chk: write address %0d out of range", wr_addr);
 
   a_rd_addr_range :
-  assert property (rd_en |-> int'(rd_addr) < DEPTH)
+  assert property (past_first_edge && rd_en |-> int'(rd_addr) < DEPTH)
   else $error("fsh_ram_1r1w_chk: read address %0d out of range", rd_addr);
 
 endmodule
