@@ -41,6 +41,10 @@ module fsh_cmd
     input  logic   rob_ctl_resp_valid,
     input  cresp_t rob_ctl_resp,
 
+    // Accepted control read addresses
+    input logic                  issue_cmd_ar_valid,
+    input logic [CTRL_TAG_W-1:0] issue_cmd_ar_tag,
+
     // Index fetch
     output logic                 cmd_idx_job_valid,
     input  logic                 idx_cmd_job_ready,
@@ -99,6 +103,7 @@ module fsh_cmd
   logic      [          RING_IDX_W-1:0] fetch_regs_ring_head;
   logic                                 regs_cq_pop;
   logic      [             STAMP_W-1:0] regs_cycle;
+  logic      [             STAMP_W-1:0] cycle_prev_q;
 
   // Job accounting
   logic                                 cq_fetch_room;
@@ -208,6 +213,8 @@ module fsh_cmd
       .cmd_issue_creq       (cmd_issue_creq),
       .rob_ctl_resp_valid   (rob_ctl_resp_valid),
       .rob_ctl_resp         (rob_ctl_resp),
+      .issue_cmd_ar_valid   (issue_cmd_ar_valid),
+      .issue_cmd_ar_tag     (issue_cmd_ar_tag),
       .cmd_idx_job_valid    (cmd_idx_job_valid),
       .idx_cmd_job_ready    (idx_cmd_job_ready),
       .cmd_idx_job          (cmd_idx_job),
@@ -234,10 +241,13 @@ module fsh_cmd
     end
   end
 
-  // Keep tag and start stamp per job slot
+  // Keep tag and start stamp per job slot. The descriptor address handshake
+  // is reported one cycle late, and the counter copy one cycle old makes up
+  // for it without adding logic behind the counter.
   always_ff @(posedge clk) begin
+    cycle_prev_q <= regs_cycle;
     if (fetch_cq_start_valid) begin
-      slot_start_q[fetch_cq_start_job] <= regs_cycle;
+      slot_start_q[fetch_cq_start_job] <= cycle_prev_q;
     end
     if (fetch_cq_tag_valid) begin
       slot_tag_q[fetch_cq_tag_job] <= fetch_cq_tag;

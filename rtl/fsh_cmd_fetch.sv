@@ -37,6 +37,12 @@ module fsh_cmd_fetch
     input  cresp_t rob_ctl_resp,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Accepted control read addresses, tag bit 3 is always zero
+    input logic                  issue_cmd_ar_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [CTRL_TAG_W-1:0] issue_cmd_ar_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Index fetch
     output logic                 cmd_idx_job_valid,
     input  logic                 idx_cmd_job_ready,
@@ -140,11 +146,8 @@ module fsh_cmd_fetch
   // Control read request register
   logic                                   creq_valid_q;
   creq_t                                  creq_q;
-  logic                                   creq_desc_q;
-  logic        [               JOB_W-1:0] creq_job_q;
   creq_t                                  creq_d;
   logic                                   creq_load;
-  logic                                   creq_fire;
 
   // Response capture
   logic                                   resp_take;
@@ -260,8 +263,6 @@ module fsh_cmd_fetch
     end
   end
 
-  assign creq_fire = creq_valid_q & issue_cmd_creq_ready;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       creq_valid_q <= 1'b0;
@@ -272,9 +273,7 @@ module fsh_cmd_fetch
 
   always_ff @(posedge clk) begin
     if (burst_take || launch_take) begin
-      creq_q      <= creq_d;
-      creq_desc_q <= launch_take;
-      creq_job_q  <= launch_take ? launch_job_q : ld_job_q;
+      creq_q <= creq_d;
     end
   end
 
@@ -597,7 +596,9 @@ module fsh_cmd_fetch
   // Job accounting outputs
   assign fetch_regs_ring_head = ring_head_q;
   assign fetch_cq_launch = launch_take;
-  assign fetch_cq_start_valid = creq_fire & creq_desc_q;
-  assign fetch_cq_start_job = creq_job_q;
+
+  // Stamp the job whose descriptor address was accepted on port 0
+  assign fetch_cq_start_valid = issue_cmd_ar_valid & (issue_cmd_ar_tag[JOB_W] == TAG_DESC);
+  assign fetch_cq_start_job = issue_cmd_ar_tag[JOB_W-1:0];
 
 endmodule

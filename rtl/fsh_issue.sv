@@ -22,6 +22,10 @@ module fsh_issue
     output logic  [2:0] issue_idx_creq_ready,
     input  creq_t       idx_issue_creq      [3],
 
+    // Accepted command processor reads
+    output logic                  issue_cmd_ar_valid,
+    output logic [CTRL_TAG_W-1:0] issue_cmd_ar_tag,
+
     // Read address channels
     output logic [NUM_RD_PORTS-1:0]                m_axi_rd_arvalid,
     input  logic [NUM_RD_PORTS-1:0]                m_axi_rd_arready,
@@ -367,6 +371,8 @@ module fsh_issue
       logic ctl_any;
       logic ctl_turn_q;
       issue_ar_t ctl_ar;
+      logic issue_cmd_ar_valid_q;
+      logic [CTRL_TAG_W-1:0] issue_cmd_ar_tag_q;
 
       // Alternate port 0 between rows and control reads when both wait
       assign ctl_any = |ctl_valid;
@@ -402,6 +408,25 @@ module fsh_issue
       assign ar_in_valid = ctl_any || rowq_valid;
       assign ar_in = ar_pick_ctl ? ctl_ar : row_ar;
       assign ctl_take = (ar_load && ar_pick_ctl) ? ctl_grant : '0;
+
+      // Report a command processor read the cycle after its address is accepted
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          issue_cmd_ar_valid_q <= 1'b0;
+        end else begin
+          issue_cmd_ar_valid_q <= ar_fire && ar_out.burst.ctl &&
+              (ar_out.burst.id[CTRL_TAG_W+:CTRL_REQ_W] == CREQ_CMD);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (ar_fire) begin
+          issue_cmd_ar_tag_q <= ar_out.burst.id[CTRL_TAG_W-1:0];
+        end
+      end
+
+      assign issue_cmd_ar_valid = issue_cmd_ar_valid_q;
+      assign issue_cmd_ar_tag   = issue_cmd_ar_tag_q;
     end else begin : g_rows
       assign ar_pick_ctl = 1'b0;
       assign ar_in_valid = rowq_valid;

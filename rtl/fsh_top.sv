@@ -81,6 +81,8 @@ module fsh_top
   logic       [   CTRL_REQS-2:0]              idx_issue_creq_valid;
   logic       [   CTRL_REQS-2:0]              issue_idx_creq_ready;
   creq_t                                      idx_issue_creq           [CTRL_REQS-1];
+  logic                                       issue_cmd_ar_valid;
+  logic       [  CTRL_TAG_W-1:0]              issue_cmd_ar_tag;
   logic                                       rob_ctl_resp_valid;
   cresp_t                                     rob_ctl_resp;
 
@@ -226,6 +228,8 @@ module fsh_top
       .cmd_issue_creq          (cmd_issue_creq),
       .rob_ctl_resp_valid      (rob_ctl_resp_valid),
       .rob_ctl_resp            (rob_ctl_resp),
+      .issue_cmd_ar_valid      (issue_cmd_ar_valid),
+      .issue_cmd_ar_tag        (issue_cmd_ar_tag),
       .cmd_idx_job_valid       (cmd_idx_job_valid),
       .idx_cmd_job_ready       (idx_cmd_job_ready),
       .cmd_idx_job             (cmd_idx_job),
@@ -296,6 +300,8 @@ module fsh_top
       .idx_issue_creq_valid   (idx_issue_creq_valid),
       .issue_idx_creq_ready   (issue_idx_creq_ready),
       .idx_issue_creq         (idx_issue_creq),
+      .issue_cmd_ar_valid     (issue_cmd_ar_valid),
+      .issue_cmd_ar_tag       (issue_cmd_ar_tag),
       .m_axi_rd_arvalid       (m_axi_rd_arvalid),
       .m_axi_rd_arready       (m_axi_rd_arready),
       .m_axi_rd_araddr        (m_axi_rd_araddr),

@@ -36,8 +36,12 @@ the previous job's table array loads.
    than 16. The job takes the next job slot in round-robin order, and
    ``RING_HEAD`` advances. From this cycle on the job counts as in flight.
 #. The read leaves through a request register on ``cmd_issue_creq``. The
-   start stamp is the cycle counter value in the cycle of the request
-   handshake and is kept with the job slot.
+   issuer raises ``issue_cmd_ar_valid`` with the read's tag in the cycle
+   after the unit's address is accepted on port 0. For a descriptor read,
+   the unit then stores a copy of the cycle counter that is one cycle old as
+   the slot's start stamp, which is the counter value in the cycle of the
+   ``ARVALID`` and ``ARREADY`` handshake. Taking the stamp from this copy
+   keeps the load on the counter small.
 #. The descriptor beat is captured in a register and checked in the next
    cycle. The checked fields go into a four-entry descriptor RAM indexed by
    job slot, and the tag (zero if the read failed) goes into the slot's
@@ -129,8 +133,8 @@ Where the interface specification leaves a choice, the unit behaves as
 follows.
 
 * A job counts as in flight, and ``RING_HEAD`` advances, when the descriptor
-  read enters the request register. This can be a few cycles before the
-  request handshake, which sets the start stamp. ``IDLE`` is set exactly
+  read enters the request register. This is earlier than the address
+  handshake on port 0, which sets the start stamp. ``IDLE`` is set exactly
   when no job is in flight.
 * Because ``RING_HEAD`` moves before the descriptor has been read, you must
   keep a descriptor and its table array unchanged until the job's
@@ -172,7 +176,9 @@ and the RAM wrapper. The testbench drives the register slave, answers the
 control reads from a memory model with random latency, interleaving, stalls,
 read errors and beats of other requesters, and replaces the index fetch and
 the output writer with stand-ins that stall at random, free table halves
-late and return job ends in order after random delays. Expected values come
+late and return job ends in order after random delays. The control read
+stand-in also accepts the addresses in order after random delays and
+reports each handshake as the issuer does. Expected values come
 from a model of the descriptor check rules and of the ring in the testbench.
 
 The test covers the reset values and the read and write behaviour of every

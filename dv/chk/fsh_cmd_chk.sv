@@ -32,14 +32,22 @@ module fsh_cmd_chk
     input logic  [ JOB_CNT_W-1:0] jobs_q,
     input logic  [CQ_COUNT_W-1:0] cq_count,
     input logic                   end_valid_q,
-    input logic                   cq_push_ready
+    input logic  [     JOB_W-1:0] end_job,
+    input logic                   cq_push_ready,
+    input logic                   fetch_cq_launch,
+    input logic                   fetch_cq_start_valid,
+    input logic  [     JOB_W-1:0] fetch_cq_start_job
 );
 
   localparam int PAGE_LINES = 4096 / BEAT_BYTES;
   localparam int PAGE_LINE_W = $clog2(PAGE_LINES);
 
-  logic [JOB_W-1:0] end_job_q;
-  logic             idx_fire;
+  logic [   JOB_W-1:0] end_job_q;
+  logic                idx_fire;
+  logic [   JOB_W-1:0] launch_job_q;
+  logic [   JOB_W-1:0] start_job_q;
+  logic [MAX_JOBS-1:0] stamp_wait_q;
+  logic [MAX_JOBS-1:0] stamp_held_q;
 
   assign idx_fire = cmd_idx_job_valid & idx_cmd_job_ready;
 
@@ -62,6 +70,29 @@ module fsh_cmd_chk
       end_job_q <= '0;
     end else if (ow_cmd_end_valid) begin
       end_job_q <= end_job_q + JOB_W'(1);
+    end
+  end
+
+  // Start stamps waiting for their descriptor handshake, and stamps held until the entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_job_q <= '0;
+      start_job_q  <= '0;
+      stamp_wait_q <= '0;
+      stamp_held_q <= '0;
+    end else begin
+      if (fetch_cq_launch) begin
+        launch_job_q <= launch_job_q + JOB_W'(1);
+        stamp_wait_q[launch_job_q] <= 1'b1;
+      end
+      if (fetch_cq_start_valid) begin
+        start_job_q <= start_job_q + JOB_W'(1);
+        stamp_wait_q[fetch_cq_start_job] <= 1'b0;
+        stamp_held_q[fetch_cq_start_job] <= 1'b1;
+      end
+      if (end_valid_q) begin
+        stamp_held_q[end_job] <= 1'b0;
+      end
     end
   end
 
@@ -135,6 +166,28 @@ module fsh_cmd_chk
   assert property (ow_cmd_end_valid |-> ow_cmd_end.job == end_job_q)
   else $error("fsh_cmd_chk: job end for slot %0d, expected slot %0d", ow_cmd_end.job, end_job_q);
 
+  // Start stamps, one per job slot, taken in ring order before the entry is written
+  a_stamp_slot_free :
+  assert property (fetch_cq_launch |-> !stamp_wait_q[launch_job_q] && !stamp_held_q[launch_job_q])
+  else
+    $error(
+        "fsh_cmd_chk: job launched into slot %0d with its start stamp still in use", launch_job_q
+    );
+
+  a_stamp_expected :
+  assert property (fetch_cq_start_valid |-> stamp_wait_q[fetch_cq_start_job] &&
+      (fetch_cq_start_job == start_job_q))
+  else
+    $error(
+        "fsh_cmd_chk: start stamp for slot %0d, expected slot %0d waiting",
+        fetch_cq_start_job,
+        start_job_q
+    );
+
+  a_stamp_before_entry :
+  assert property (end_valid_q |-> stamp_held_q[end_job])
+  else $error("fsh_cmd_chk: completion entry of slot %0d written without a start stamp", end_job);
+
   // Table RAM halves
   a_table_write_free :
   assert property (cmd_idx_table_we |-> idx_cmd_half_free[cmd_idx_table_half])
@@ -143,6 +196,31 @@ module fsh_cmd_chk
   a_half_cleared :
   assert property (idx_fire |-> ##2 !idx_cmd_half_free[$past(cmd_idx_job.table_half, 2)])
   else $error("fsh_cmd_chk: half still free two cycles after its job token");
+
+  // Cover points
+  c_cmd_cq_full :
+  cover property (cq_count == CQ_COUNT_W'(CQ_DEPTH));
+
+  c_cmd_cq_reserved :
+  cover property (jobs_q != '0 && int'(cq_count) + int'(jobs_q) == CQ_DEPTH);
+
+  c_cmd_jobs_max :
+  cover property (jobs_q == JOB_CNT_W'(MAX_JOBS));
+
+  c_cmd_table_load_overlap :
+  cover property (cmd_idx_table_we && !idx_cmd_half_free[!cmd_idx_table_half]);
+
+  covergroup cg_cmd_errors @(posedge clk iff (rst_n && ow_cmd_end_valid));
+    cp_desc_err: coverpoint ow_cmd_end.errs[ERR_DESC-1] {bins seen = {1'b1};}
+    cp_desc_invalid: coverpoint ow_cmd_end.errs[ERR_DESC_INVALID-1] {bins seen = {1'b1};}
+    cp_offset_err: coverpoint ow_cmd_end.errs[ERR_OFFSET-1] {bins seen = {1'b1};}
+    cp_idx_range: coverpoint ow_cmd_end.errs[ERR_IDX_RANGE-1] {bins seen = {1'b1};}
+    cp_rd_err: coverpoint ow_cmd_end.errs[ERR_RD-1] {bins seen = {1'b1};}
+    cp_ecc_ue: coverpoint ow_cmd_end.errs[ERR_ECC_UE-1] {bins seen = {1'b1};}
+    cp_wr_err: coverpoint ow_cmd_end.errs[ERR_WR-1] {bins seen = {1'b1};}
+  endgroup
+
+  cg_cmd_errors u_cg_cmd_errors = new;
 
 endmodule
 
@@ -173,5 +251,9 @@ bind fsh_cmd fsh_cmd_chk u_fsh_cmd_chk (
     .jobs_q              (jobs_q),
     .cq_count            (cq_count),
     .end_valid_q         (end_valid_q),
-    .cq_push_ready       (cq_push_ready)
+    .end_job             (end_q.job),
+    .cq_push_ready       (cq_push_ready),
+    .fetch_cq_launch     (fetch_cq_launch),
+    .fetch_cq_start_valid(fetch_cq_start_valid),
+    .fetch_cq_start_job  (fetch_cq_start_job)
 );

@@ -114,6 +114,10 @@ module fsh_issue_chk
     else $error("fsh_issue_chk: port %0d freed idle ID %0d", p, rob_issue_id_free_id[p]);
   end
 
+  // Cover points
+  c_issue_page_split :
+  cover property (issue_rob_alloc_valid && issue_rob_alloc.bursts == ROB_BURSTS_W'(2));
+
 endmodule
 
 bind fsh_issue fsh_issue_chk #(

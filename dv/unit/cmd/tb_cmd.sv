@@ -106,58 +106,60 @@ module tb_cmd
   end
 
   // Register slave
-  logic                 s_axil_awvalid = 1'b0;
-  logic                 s_axil_awready;
-  logic   [       11:0] s_axil_awaddr = '0;
-  logic                 s_axil_wvalid = 1'b0;
-  logic                 s_axil_wready;
-  logic   [       31:0] s_axil_wdata = '0;
-  logic   [        3:0] s_axil_wstrb = '0;
-  logic                 s_axil_bvalid;
-  logic                 s_axil_bready = 1'b0;
-  logic   [        1:0] s_axil_bresp;
-  logic                 s_axil_arvalid = 1'b0;
-  logic                 s_axil_arready;
-  logic   [       11:0] s_axil_araddr = '0;
-  logic                 s_axil_rvalid;
-  logic                 s_axil_rready = 1'b0;
-  logic   [       31:0] s_axil_rdata;
-  logic   [        1:0] s_axil_rresp;
-  logic                 irq;
+  logic                    s_axil_awvalid = 1'b0;
+  logic                    s_axil_awready;
+  logic   [          11:0] s_axil_awaddr = '0;
+  logic                    s_axil_wvalid = 1'b0;
+  logic                    s_axil_wready;
+  logic   [          31:0] s_axil_wdata = '0;
+  logic   [           3:0] s_axil_wstrb = '0;
+  logic                    s_axil_bvalid;
+  logic                    s_axil_bready = 1'b0;
+  logic   [           1:0] s_axil_bresp;
+  logic                    s_axil_arvalid = 1'b0;
+  logic                    s_axil_arready;
+  logic   [          11:0] s_axil_araddr = '0;
+  logic                    s_axil_rvalid;
+  logic                    s_axil_rready = 1'b0;
+  logic   [          31:0] s_axil_rdata;
+  logic   [           1:0] s_axil_rresp;
+  logic                    irq;
 
   // Unit interfaces
-  logic                 creq_valid;
-  logic                 creq_ready;
-  creq_t                creq;
-  logic                 resp_valid;
-  cresp_t               resp;
-  logic                 idx_job_valid;
-  logic                 idx_job_ready;
-  job_t                 idx_job;
-  logic                 table_we;
-  logic                 table_half;
-  logic   [TABLE_W-1:0] table_index;
-  table_t               table_entry;
-  logic   [        1:0] half_free;
-  logic                 ow_job_valid;
-  logic                 ow_job_ready;
-  job_t                 ow_job;
-  logic                 end_valid;
-  jend_t                end_token;
-  logic   [STAMP_W-1:0] cmd_cycle;
+  logic                    creq_valid;
+  logic                    creq_ready;
+  creq_t                   creq;
+  logic                    ar_valid;
+  logic   [CTRL_TAG_W-1:0] ar_tag;
+  logic                    resp_valid;
+  cresp_t                  resp;
+  logic                    idx_job_valid;
+  logic                    idx_job_ready;
+  job_t                    idx_job;
+  logic                    table_we;
+  logic                    table_half;
+  logic   [   TABLE_W-1:0] table_index;
+  table_t                  table_entry;
+  logic   [           1:0] half_free;
+  logic                    ow_job_valid;
+  logic                    ow_job_ready;
+  job_t                    ow_job;
+  logic                    end_valid;
+  jend_t                   end_token;
+  logic   [   STAMP_W-1:0] cmd_cycle;
 
   // Scratchpad side
-  logic                 inject_arm;
-  logic                 inject_two;
-  logic   [        6:0] inject_bit0;
-  logic   [        6:0] inject_bit1;
-  logic                 inject_done = 1'b0;
-  logic   [       31:0] ecc_corrected = '0;
-  logic   [       31:0] ecc_uncorrected = '0;
-  logic   [        1:0] ecc_clear;
-  logic                 rob_stray = 1'b0;
-  logic                 ow_stray = 1'b0;
-  int                   clear_pulses          [2];
+  logic                    inject_arm;
+  logic                    inject_two;
+  logic   [           6:0] inject_bit0;
+  logic   [           6:0] inject_bit1;
+  logic                    inject_done = 1'b0;
+  logic   [          31:0] ecc_corrected = '0;
+  logic   [          31:0] ecc_uncorrected = '0;
+  logic   [           1:0] ecc_clear;
+  logic                    rob_stray = 1'b0;
+  logic                    ow_stray = 1'b0;
+  int                      clear_pulses          [2];
 
   fsh_cmd #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
@@ -193,6 +195,8 @@ module tb_cmd
       .cmd_issue_creq          (creq),
       .rob_ctl_resp_valid      (resp_valid),
       .rob_ctl_resp            (resp),
+      .issue_cmd_ar_valid      (ar_valid),
+      .issue_cmd_ar_tag        (ar_tag),
       .cmd_idx_job_valid       (idx_job_valid),
       .idx_cmd_job_ready       (idx_job_ready),
       .cmd_idx_job             (idx_job),
@@ -226,7 +230,9 @@ module tb_cmd
       .creq_ready(creq_ready),
       .creq      (creq),
       .resp_valid(resp_valid),
-      .resp      (resp)
+      .resp      (resp),
+      .ar_valid  (ar_valid),
+      .ar_tag    (ar_tag)
   );
 
   tb_cmd_idx u_idx (
@@ -647,6 +653,7 @@ module tb_cmd
 
   task automatic set_knobs_random();
     creq_ready_pct = $urandom_range(100, 20);
+    ar_ready_pct = $urandom_range(100, 20);
     resp_min_lat = $urandom_range(5, 1);
     resp_max_lat = resp_min_lat + $urandom_range(80, 0);
     resp_gap_pct = $urandom_range(50, 0);
@@ -662,6 +669,7 @@ module tb_cmd
 
   task automatic set_knobs_fast();
     creq_ready_pct = 100;
+    ar_ready_pct = 100;
     resp_min_lat = 1;
     resp_max_lat = 8;
     resp_gap_pct = 0;

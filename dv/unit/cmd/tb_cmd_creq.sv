@@ -1,4 +1,4 @@
-// Control read responder and fetch monitor
+// Control read responder, issuer stand-in and fetch monitor
 
 module tb_cmd_creq
   import fsh_pkg::*;
@@ -10,7 +10,11 @@ module tb_cmd_creq
     output logic   creq_ready,
     input  creq_t  creq,
     output logic   resp_valid,
-    output cresp_t resp
+    output cresp_t resp,
+
+    // Address handshakes on port 0
+    output logic                  ar_valid,
+    output logic [CTRL_TAG_W-1:0] ar_tag
 );
 
   typedef struct {
@@ -24,13 +28,34 @@ module tb_cmd_creq
   } req_s;
 
   req_s reqs[$];
+  req_s ar_wait[$];
+  job_c ar_job[$];
   int table_busy;
 
-  // Accept a request and check it against the ring and the table arrays
   always @(posedge clk) begin
+    ar_valid <= 1'b0;
     if (!rst_n) begin
       reqs.delete();
-    end else if (creq_valid && creq_ready) begin
+      ar_wait.delete();
+      ar_job.delete();
+    end
+
+    // Accept the oldest waiting address and report it in the next cycle
+    if (rst_n && (ar_wait.size() > 0) && ($urandom_range(99) < ar_ready_pct)) begin
+      req_s r;
+      job_c job;
+      r = ar_wait.pop_front();
+      job = ar_job.pop_front();
+      r.ready_at = tb_cycle + u64_t'($urandom_range(resp_max_lat, resp_min_lat));
+      reqs.push_back(r);
+      if (job != null) job.start_stamp = tb_cycle;
+      ar_valid <= 1'b1;
+      ar_tag   <= r.tag;
+    end
+
+    // Accept a request and check it against the ring and the table arrays
+    if (rst_n && creq_valid && creq_ready) begin
+      job_c desc_job;
       req_s r;
       u64_t line;
       line = u64_t'(creq.addr) >> 6;
@@ -43,7 +68,6 @@ module tb_cmd_creq
       r.table_read = !((line >= ring_first_line) && (line < ring_first_line + u64_t'(ring_lines)));
       r.beats = int'(creq.len) + 1;
       r.sent = 0;
-      r.ready_at = tb_cycle + u64_t'($urandom_range(resp_max_lat, resp_min_lat));
       for (int b = 0; b < r.beats && b < CTRL_MAX_BEATS; b++) begin
         u64_t l;
         l = line + u64_t'(b);
@@ -52,7 +76,8 @@ module tb_cmd_creq
       end
       table_busy = 0;
       foreach (reqs[i]) if (reqs[i].table_read) table_busy++;
-      reqs.push_back(r);
+      foreach (ar_wait[i]) if (ar_wait[i].table_read) table_busy++;
+      desc_job = null;
 
       if ((line >= ring_first_line) && (line < ring_first_line + u64_t'(ring_lines))) begin
         // Descriptor read
@@ -69,7 +94,7 @@ module tb_cmd_creq
                 job.ring_index,
                 job.desc_line << 6
                 ));
-          job.start_stamp = tb_cycle;
+          desc_job = job;
           job.slot = fetched_count % MAX_JOBS;
           job.fetched = 1;
           fetched_count++;
@@ -106,6 +131,8 @@ module tb_cmd_creq
           end
         end
       end
+      ar_wait.push_back(r);
+      ar_job.push_back(desc_job);
     end
   end
 

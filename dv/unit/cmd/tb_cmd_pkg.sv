@@ -30,6 +30,7 @@ package tb_cmd_pkg;
 
   // Stand-in knobs, percentages and cycle ranges
   int creq_ready_pct = 100;
+  int ar_ready_pct = 100;
   int resp_min_lat = 1;
   int resp_max_lat = 30;
   int resp_gap_pct = 10;
