@@ -223,22 +223,55 @@ while ``IRQ_EN`` is set and ``CQ_COUNT`` is not zero.
 
 A completion entry holds the job tag, one error bit for every error kind seen
 in the job (bit k for error code k + 1), the first error's code, sample and
-feature, the number of poisoned bags, and two cycle stamps. The start stamp is
-the cycle counter value in the cycle the descriptor read is requested. The end
-stamp is the value in the cycle the job's last write response is accepted,
-or, for a job with no writes, the cycle its end passes the write-response
-queue.
+feature, the number of poisoned bags, and two cycle stamps.
+
+The cycle stamps are values of the cycle counter. The counter is zero in the
+first cycle out of reset, the cycle that begins at the second rising edge of
+``clk`` after ``rst_n`` rises, and increases by one in every later cycle. A
+``CYCLE_LO`` read returns the counter value in the cycle its read address is
+accepted. The start stamp of a job is the counter value in the cycle the
+address of its descriptor read is accepted on port 0 (``ARVALID`` and
+``ARREADY`` both high). The end stamp is the value in the cycle the last
+write response of the job is accepted (``BVALID`` high). A job that writes
+nothing, such as a rejected job, has an end stamp no earlier than its start
+stamp and the end stamp of the job before it, and no later than the cycle
+its completion entry is written. Within that range its end stamp is not
+specified.
 
 ECC injection
 -------------
 
+The scratchpad keeps every pooled vector in chunks of 64 elements, chunk c
+holding elements 64c to 64c + 63. A chunk is stored as N scratchpad words of
+64/N elements (N is ``ARRAY_N``), and every 64 data bits of a word, four
+elements, form one 72-bit codeword with 8 check bits.
+
 A write that sets ``ARM`` makes the scratchpad flip bit ``ECC_INJECT[6:0]``,
 and also bit ``ECC_INJECT[14:8]`` when ``TWO`` is set, of the next 72-bit
-codeword it writes. That codeword is the one holding element 0 of the next
-pooled-vector chunk written. Bit positions 0 to 63 are data and 64 to 71 are check
-bits. ``ARM`` clears when the flip has been applied. The counters count every
-codeword read with an error, so a word read by several tiles counts once per
-read, and they saturate at all ones.
+codeword it writes. That codeword holds elements 0 to 3 of the next
+pooled-vector chunk written. Bit positions 0 to 63 are data, element e of
+the codeword in bits 16e to 16e + 15, and 64 to 71 are check bits. ``ARM``
+clears when the flip has been applied.
+
+A single flipped bit is corrected on every read and changes no output. Two
+flipped bits make every element of the word that holds the codeword NaN
+wherever it is used, that is elements 0 to 64/N - 1 of the chunk, and the
+job reports ``ECC_UE`` at the vector's sample and feature.
+
+The chunks of one pooled vector are written in element order, and only the
+chunk that completes a sample is ever held (see Interaction timing). Chunks
+of different vectors can be written in any order, so you can aim the flip
+at a vector only when no other vector can be written before it. For
+example, arm the injection with the engine idle and then submit a job of one
+sample whose table rows return a few thousand cycles after its dense vector.
+The first chunk of the dense vector then takes the flip.
+
+The counters count every codeword read with an error. A tile reads each
+codeword of the features in its block row and its block column once, a
+diagonal tile reads its block once, and the dense vector copied to the
+output with dense-first takes no read of its own. A codeword of feature f is
+therefore read once by every tile (I, J) with I or J equal to floor(f / N).
+The counters saturate at all ones.
 
 Jobs and memory layout
 ======================

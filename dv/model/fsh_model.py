@@ -12,6 +12,7 @@ TABLE_ENTRY_BYTES = 64
 DESC_RESERVED = [(0x0A, 0x10), (0x28, 0x40)]
 TABLE_RESERVED = [(0x0D, 0x0E), (0x28, 0x40)]
 ADDR_LIMIT = 1 << 48
+CHUNK_ELEMENTS = 64
 OFFSET_LIMIT = 1 << 32
 
 FP32_QNAN = 0x7FC00000
@@ -64,10 +65,18 @@ class Build:
     d_max: int = 256
     f_max: int = 64
 
+    @property
+    def latency_k(self):
+        """Interaction latency constant K of the array size."""
+        return LATENCY_K[self.array_n]
+
+
+LATENCY_K = {16: 42, 8: 34, 2: 28}
 
 BUILDS = {
     "default": Build(),
     "small": Build(num_rd_ports=1, ids_per_port=64, array_n=8, d_max=64, f_max=16),
+    "mid": Build(num_rd_ports=2, ids_per_port=64, array_n=8, d_max=128, f_max=40),
 }
 
 
@@ -146,6 +155,16 @@ def reciprocal(length):
 
 def pair_position(i, j, features):
     return i * features - i * (i + 1) // 2 + (j - i - 1)
+
+
+def codeword_reads(features, feature, array_n):
+    """Reads of one scratchpad codeword of a feature, one for every tile in its block row or
+    column, less the skipped last tile."""
+    blocks = -(-features // array_n)
+    block = feature // array_n
+    if features % array_n == 1 and block == blocks - 1:
+        return blocks - 1
+    return blocks
 
 
 def row_bytes(fmt, dim):
@@ -418,6 +437,9 @@ class JobResult:
     pooled: np.ndarray = None
     out_rows: list = field(default_factory=list)
     completion: Completion = None
+    ecc_ue: list = field(default_factory=list)
+    ecc_corrected: int = 0
+    ecc_uncorrected: int = 0
 
     @property
     def features(self):
@@ -497,7 +519,9 @@ class Engine:
         result.completion = Completion(tag, 1 << (code - 1), code, 0, 0, 0, 0)
         return result
 
-    def run_job(self, desc_addr):
+    def run_job(self, desc_addr, flip=None):
+        """One job. flip is (sample, feature, bit positions) of an ECC_INJECT that hits the
+        chunk holding element 0 of that pooled vector."""
         result = JobResult(desc_addr=desc_addr)
 
         # Fetch and check the descriptor. Its own checks come before the table array
@@ -533,6 +557,8 @@ class Engine:
             bags.append(sample_bags)
         result.bags = bags
         result.pooled = pooled
+        if flip is not None:
+            self.apply_flip(result, *flip)
 
         # Interaction rows
         result.out_rows = [interaction_row(pooled[s], desc) for s in range(desc.batch)]
@@ -540,6 +566,19 @@ class Engine:
         # Completion entry
         result.completion = self.completion(result)
         return result
+
+    def apply_flip(self, result, sample, feature, bits):
+        """A single flip is corrected on every read. A double flip makes the scratchpad word
+        holding element 0 (elements 0 to 64/N - 1) NaN wherever it is used and reports ECC_UE
+        at its sample and feature."""
+        reads = codeword_reads(result.desc.features, feature, self.build.array_n)
+        if len(set(bits)) == 1:
+            result.ecc_corrected += reads
+            return
+        word = CHUNK_ELEMENTS // self.build.array_n
+        result.pooled[sample, feature, :word] = bits_f32(np.uint32(FP32_QNAN))
+        result.ecc_ue.append((sample, feature))
+        result.ecc_uncorrected += reads
 
     def dense_bag(self, desc, sample, pooled, dense_raw):
         bag = Bag(positions=[0], indices=[sample], weights=[])
@@ -633,6 +672,11 @@ class Engine:
                 key = (sample, feature, min(bag.errors))
                 if first is None or key < first:
                     first = key
+        for sample, feature in result.ecc_ue:
+            errors |= 1 << (ERR_ECC_UE - 1)
+            key = (sample, feature, ERR_ECC_UE)
+            if first is None or key < first:
+                first = key
 
         # Write errors, reported first only when nothing else failed, at feature 0. The
         # failing sample depends on response order, so the entry allows a range

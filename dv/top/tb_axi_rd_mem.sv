@@ -102,6 +102,7 @@ module tb_axi_rd_mem
           addr_t beat;
           beat = addr + addr_t'(k) * BEAT_BYTES;
           ctl_request_cycles[beat].push_back(ar_wait_start);
+          ctl_accept_cycles[beat].push_back(tb_cycle);
           if (beat >= ring_base && beat < ring_base + addr_t'(ring_size) * BEAT_BYTES)
             desc_fetches++;
         end
@@ -139,7 +140,7 @@ module tb_axi_rd_mem
       if (rvalid && rready) begin
         if (current_stray) begin
           current_stray = 1'b0;
-          if (PORT == 0) stray_r_now = 1'b0;
+          if (PORT == stray_r_port) stray_r_now = 1'b0;
         end else begin
           int index;
           index = find_burst(current_serial);
@@ -175,7 +176,7 @@ module tb_axi_rd_mem
 
       // A stray beat goes out with ARREADY low, so no burst of its ID can open at the same edge.
       // In traffic it waits for a burst to be open on the port
-      stray_now = !(rvalid && !rready) && ((PORT == 0 && stray_r_now) ||
+      stray_now = !(rvalid && !rready) && ((PORT == stray_r_port && stray_r_now) ||
           (stray_enable && stray_r_done < stray_r_wanted && bursts.size() != 0 &&
            $urandom_range(999) < STRAY_PERMILLE));
       arready <= !stray_now && $urandom_range(99) >= rd_ar_stall;
@@ -184,9 +185,9 @@ module tb_axi_rd_mem
       if (stray_now) begin
         current_stray = 1'b1;
         strays_sent++;
-        if (!(PORT == 0 && stray_r_now)) stray_r_done++;
+        if (!(PORT == stray_r_port && stray_r_now)) stray_r_done++;
         rvalid <= 1'b1;
-        rid    <= stray_id();
+        rid    <= (PORT == stray_r_port && stray_r_now && stray_r_id >= 0) ? 7'(stray_r_id) : stray_id();
         rdata  <= {16{$urandom}};
         rresp  <= 2'b00;
         rlast  <= 1'b1;

@@ -60,7 +60,7 @@ module tb_axi_wr_mem
   endfunction
 
   // Space the waiting responses apart, so a response taken for the wrong burst moves the end
-  // stamp of its job by more than the stamp slack
+  // stamp of its job
   function automatic void space_responses(int unsigned gap);
     foreach (responses[k]) begin
       if (responses[k].due < cycle + longint'(gap) * (k + 1))
@@ -180,7 +180,8 @@ module tb_axi_wr_mem
         b_stray = 1'b1;
         if (!stray_idle) stray_b_done++;
         bvalid <= 1'b1;
-        bid    <= stray_idle ? 7'd0 : 7'($urandom_range(127, 1));
+        if (stray_idle && stray_b_id >= 0) bid <= 7'(stray_b_id);
+        else bid <= stray_idle ? 7'd0 : 7'($urandom_range(127, 1));
         bresp  <= 2'b00;
       end else if (!(bvalid && !bready)) begin
         if (offer) begin

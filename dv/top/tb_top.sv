@@ -43,11 +43,14 @@ module tb_top
   localparam bit [31:0] CTRL_STOP = 32'h2;
   localparam bit [31:0] CTRL_IRQ_EN = 32'h4;
   localparam bit [31:0] STATUS_IDLE = 32'h1;
+  localparam bit [31:0] ECC_INJECT_ARM = 32'h1_0000;
+  localparam bit [31:0] ECC_INJECT_MASK = 32'h3_7F7F;
 
-  // Stamps against the observed bus events
-  localparam longint STAMP_SLACK = 2;
+  // Only cases with the stamps check hold the start stamp to its exact cycle. Other runs accept
+  // it up to START_LEAD_MAX cycles early, so a start stamp fault does not hide their results
   localparam longint START_LEAD_MAX = 32;
   localparam int B_RELEASE_GAP = 8;
+  localparam longint PROTO_ERR_LATENCY_MAX = 16;
 
   localparam real CLOCK_PERIOD = 2.5;
 
@@ -236,8 +239,8 @@ module tb_top
 
 `ifdef FSH_PERF_NETS
   assign perf_piece_valid = u_dut.rob_deq_valid && u_dut.pool_pipe_en;
-  assign perf_piece_fmt   = u_dut.rob_deq_piece.fmt;
-  assign perf_piece_empty = u_dut.rob_deq_piece.empty;
+  assign perf_piece_fmt   = u_dut.rob_deq_piece.ctl.fmt;
+  assign perf_piece_empty = u_dut.rob_deq_piece.ctl.empty;
 `else
   assign perf_piece_valid = 1'b0;
   assign perf_piece_fmt   = FMT_FP32;
@@ -546,7 +549,17 @@ module tb_top
     repeat (cycles) @(posedge clk);
     #(CLOCK_PERIOD * 0.2);
     rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+
+    // Offer a stray R beat from the edge that releases the synchronized reset, so the engine
+    // takes it in the first cycle out of reset
+    @(posedge clk);
+    #(CLOCK_PERIOD * 0.2);
+    if (case_checks.exists("stray_reset")) begin
+      stray_r_port = 0;
+      stray_r_id   = 0;
+      stray_r_now  = 1'b1;
+    end
+    @(posedge clk);
 
     // Present a read and a write together in the first cycle the engine can accept them. The
     // read is of the register written, so it returns the reset value when both are accepted in
@@ -688,9 +701,9 @@ module tb_top
 
   task automatic check_stamps(int k, longint start_stamp, longint end_stamp);
     string  prefix;
-    longint requested;
+    longint accepted;
     prefix = $sformatf("job %0d stamps", k);
-    requested = job_desc_cycle(k);
+    accepted = job_desc_accept_cycle(k);
     if (start_stamp > end_stamp)
       report_miss($sformatf("%s: start %0d after end %0d", prefix, start_stamp, end_stamp));
     if (k != 0 && start_stamp <= previous_start)
@@ -700,21 +713,38 @@ module tb_top
     if (k != 0 && end_stamp < previous_end)
       report_miss($sformatf(
                   "%s: end %0d before the previous job's %0d", prefix, end_stamp, previous_end));
-    if (requested < 0) begin
+
+    // Start stamp at the AR handshake of the descriptor read
+    if (accepted < 0) begin
       report_error($sformatf(
                    "%s: descriptor 0x%012h completed without a read", prefix, jobs[k].desc_addr));
-    end else if (start_stamp > requested + STAMP_SLACK ||
-                 start_stamp + START_LEAD_MAX < requested) begin
+    end else if (case_checks.exists("stamps") ? start_stamp != accepted :
+                 start_stamp > accepted || start_stamp + START_LEAD_MAX < accepted) begin
       report_miss($sformatf(
-                  "%s: start %0d, descriptor read seen at cycle %0d", prefix, start_stamp, requested
+                  "%s: start %0d, descriptor ARVALID from cycle %0d, AR handshake in cycle %0d",
+                  prefix,
+                  start_stamp,
+                  job_desc_cycle(k),
+                  accepted
                   ));
     end
+
+    // End stamp at the last B handshake, or no later than the entry for a job without writes
     if (job_last_b_cycle.exists(k)) begin
-      longint last_b;
-      last_b = job_last_b_cycle[k];
-      if (end_stamp > last_b + STAMP_SLACK || end_stamp + STAMP_SLACK < last_b)
+      if (end_stamp != job_last_b_cycle[k])
         report_miss($sformatf(
-                    "%s: end %0d, last write response at cycle %0d", prefix, end_stamp, last_b));
+                    "%s: end %0d, last write response in cycle %0d",
+                    prefix,
+                    end_stamp,
+                    job_last_b_cycle[k]
+                    ));
+    end else if (end_stamp > tb_cycle) begin
+      report_miss($sformatf(
+                  "%s: end %0d of a job without writes, entry read in cycle %0d",
+                  prefix,
+                  end_stamp,
+                  tb_cycle
+                  ));
     end
     previous_start = start_stamp;
     previous_end   = end_stamp;
@@ -848,13 +878,9 @@ module tb_top
     reg_read(REG_CYCLE_HI, high);
     reg_read_timed(REG_CYCLE_LO, later);
     if (abort_run) return;
-    if (longint'(low.data) + STAMP_SLACK < low.ar_cycle || longint'(low.data) > low.r_cycle + STAMP_SLACK)
+    if (longint'(low.data) != low.ar_cycle)
       report_error($sformatf(
-                   "CYCLE_LO reads %0d, read accepted in cycle %0d and returned in %0d",
-                   low.data,
-                   low.ar_cycle,
-                   low.r_cycle
-                   ));
+                   "CYCLE_LO reads %0d, read address accepted in cycle %0d", low.data, low.ar_cycle));
     if (high != 32'(tb_cycle >> 32))
       report_error($sformatf("CYCLE_HI reads 0x%08h after a CYCLE_LO read", high));
     if (later.data <= low.data)
@@ -1000,6 +1026,83 @@ module tb_top
     reg_expect(REG_RING_HEAD, head, '1, "RING_HEAD after stray responses");
   endtask
 
+  // Arm a scratchpad flip for the next job, with the engine idle
+  task automatic arm_injection(int k);
+    bit [31:0] value;
+    value = ecc_cases[k].inject;
+    waiting_for = $sformatf("the ECC_INJECT write for job %0d", k);
+    $display("top: job %0d: ECC_INJECT 0x%05h, then %0d corrected and %0d uncorrected words expected",
+             k, value, ecc_cases[k].corrected, ecc_cases[k].uncorrected);
+    reg_write(REG_ECC_INJECT, value);
+    reg_expect(REG_ECC_INJECT, value, ECC_INJECT_MASK, "ECC_INJECT once armed");
+  endtask
+
+  // ARM cleared by the flip and the ECC counters of the job, which are then cleared
+  task automatic check_injection(int k);
+    bit [31:0] value;
+    value = ecc_cases[k].inject & ~ECC_INJECT_ARM;
+    waiting_for = $sformatf("the ECC counters of job %0d", k);
+    reg_expect(REG_ECC_INJECT, value, ECC_INJECT_MASK, $sformatf("ECC_INJECT after job %0d", k));
+    reg_expect(REG_ECC_CORRECTED, ecc_cases[k].corrected, '1,
+               $sformatf("ECC_CORRECTED after job %0d", k));
+    reg_expect(REG_ECC_UNCORRECTED, ecc_cases[k].uncorrected, '1,
+               $sformatf("ECC_UNCORRECTED after job %0d", k));
+    reg_write(REG_ECC_CORRECTED, 0);
+    reg_write(REG_ECC_UNCORRECTED, 0);
+  endtask
+
+  // PROTO_ERR set by one stray response, then cleared
+  task automatic expect_proto_err(input string name);
+    bit [31:0] status;
+    longint deadline;
+    deadline = tb_cycle + PROTO_ERR_LATENCY_MAX;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (abort_run) return;
+    end while (!status[1] && tb_cycle < deadline);
+    if (!status[1]) report_error($sformatf("PROTO_ERR clear after a stray %s", name));
+    if ((status & 32'h7D) != STATUS_IDLE)
+      report_error($sformatf("STATUS reads 0x%08h after a stray %s", status, name));
+    reg_write(REG_STATUS, 32'h2);
+    reg_expect(REG_STATUS, STATUS_IDLE, 32'h7F, $sformatf("STATUS after clearing a stray %s", name));
+  endtask
+
+  // One stray R beat on every read ID and two stray B responses, from the first cycle out of
+  // reset, each followed by its own PROTO_ERR check
+  task automatic check_stray_reset();
+    int beats;
+    waiting_for = "the stray responses after reset";
+    $display("top: stray R beat on port 0 ID 0 offered from the edge that ends reset");
+    while (stray_r_now && !abort_run) @(posedge clk);
+    expect_proto_err("R beat on port 0 ID 0 in the first cycle out of reset");
+    beats = 1;
+    for (int port = 0; port < NUM_RD_PORTS; port++) begin
+      for (int id = 0; id < 128; id++) begin
+        if ((id < 64 && id >= IDS_PER_PORT) || (id >= 64 && port != 0) || (port == 0 && id == 0))
+          continue;
+        stray_r_port = port;
+        stray_r_id   = id;
+        stray_r_now  = 1'b1;
+        while (stray_r_now && !abort_run) @(posedge clk);
+        expect_proto_err($sformatf("R beat on port %0d ID 0x%02h", port, id));
+        if (abort_run) return;
+        beats++;
+      end
+    end
+    stray_r_port = 0;
+    stray_r_id   = -1;
+
+    // Stray B on the engine's own write ID and on another one
+    for (int k = 0; k < 2; k++) begin
+      stray_b_id  = k == 0 ? 0 : int'($urandom_range(127, 1));
+      stray_b_now = 1'b1;
+      while (stray_b_now && !abort_run) @(posedge clk);
+      expect_proto_err($sformatf("B response with ID 0x%02h", stray_b_id));
+    end
+    stray_b_id = -1;
+    $display("top: %0d stray R beats and 2 stray B responses dropped by cycle %0d", beats, tb_cycle);
+  endtask
+
   // The next job's descriptor and table array are read before the last row request of a job
   task automatic check_table_prefetch();
     for (int k = 0; k + 1 < int'(num_jobs); k++) begin
@@ -1046,6 +1149,7 @@ module tb_top
 
     collected = 0;
     submitted = 0;
+    if (case_checks.exists("stray_reset")) check_stray_reset();
     reg_expect(REG_ID, ID_VALUE, '1, "ID");
     reg_expect(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, '1,
                "BUILD0");
@@ -1088,6 +1192,18 @@ module tb_top
         submitted_before = submitted;
         target = int'(doorbells[next_doorbell]);
         if (target > collected + int'(ring_size) - 1) target = collected + int'(ring_size) - 1;
+
+        // A job with an injected flip goes alone into an idle engine, so its first pooled chunk
+        // is the next one written
+        if (ecc_cases.exists(submitted) || ecc_cases.exists(submitted - 1)) begin
+          if (collected < submitted) begin
+            target = submitted;
+          end else if (ecc_cases.exists(submitted) && target > submitted) begin
+            arm_injection(submitted);
+            if (abort_run) return;
+            target = submitted + 1;
+          end
+        end
         if (target > submitted) submit_jobs(target);
         if (submitted >= int'(doorbells[next_doorbell])) begin
           next_doorbell++;
@@ -1117,6 +1233,7 @@ module tb_top
         if (data > CQ_DEPTH) report_error($sformatf("CQ_COUNT reads %0d", data));
         for (int k = 0; k < int'(data) && collected < int'(num_jobs); k++) begin
           collect_completion(collected);
+          if (ecc_cases.exists(collected)) check_injection(collected);
           if (abort_run) return;
           collected++;
           $display("top: job %0d of %0d complete at cycle %0d", collected, num_jobs, tb_cycle);
@@ -1229,11 +1346,13 @@ module tb_top
     end
     foreach (case_checks[name]) begin
       if (!(name inside {"registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero",
-                         "proto_err", "table_prefetch"}))
+                         "proto_err", "table_prefetch", "stray_reset", "stamps"}))
         report_error($sformatf("unknown check %s in the case", name));
     end
     if ((stray_r_wanted + stray_b_wanted != 0 || case_checks.exists(
             "proto_err"
+        ) || case_checks.exists(
+            "stray_reset"
         )) && !$test$plusargs(
             "inject_stray"
         ))

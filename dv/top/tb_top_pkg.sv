@@ -80,6 +80,15 @@ package tb_top_pkg;
   real measure_value;
   real measure_tolerance;
 
+  // Injected scratchpad flips with the ECC counts expected after their job
+  typedef struct {
+    bit [31:0]   inject;
+    int unsigned corrected;
+    int unsigned uncorrected;
+  } ecc_case_t;
+
+  ecc_case_t ecc_cases[int];
+
   typedef struct {
     bit [31:0]   tag;
     bit [6:0]    errors;
@@ -95,6 +104,7 @@ package tb_top_pkg;
   // Observed events
   longint tb_cycle;
   longint ctl_request_cycles[addr_t][$];
+  longint ctl_accept_cycles[addr_t][$];
   int unsigned desc_fetches;
   longint job_last_b_cycle[int];
   longint job_first_row_cycle[int];
@@ -111,6 +121,9 @@ package tb_top_pkg;
   int unsigned stray_b_done;
   bit stray_r_now;
   bit stray_b_now;
+  int stray_r_port;
+  int stray_r_id = -1;
+  int stray_b_id = -1;
   bit b_hold_active;
   int error_count;
   int miss_lines;
@@ -332,6 +345,12 @@ package tb_top_pkg;
         end
         "measure":
         fields = $fscanf(fd, "%s %f %f", measure_kind, measure_value, measure_tolerance) - 3;
+        "ecc": begin
+          int number;
+          ecc_case_t ecc;
+          fields = $fscanf(fd, "%d %h %d %d", number, ecc.inject, ecc.corrected, ecc.uncorrected) - 4;
+          ecc_cases[number] = ecc;
+        end
         "end": begin
           fields = 0;
           ended  = 1'b1;
@@ -418,6 +437,16 @@ package tb_top_pkg;
     pass = job / int'(ring_size);
     if (!ctl_request_cycles.exists(addr) || ctl_request_cycles[addr].size() <= pass) return -1;
     return ctl_request_cycles[addr][pass];
+  endfunction
+
+  // Cycle of the AR handshake of a job's descriptor read, or -1
+  function automatic longint job_desc_accept_cycle(int job);
+    int pass;
+    addr_t addr;
+    addr = jobs[job].desc_addr;
+    pass = job / int'(ring_size);
+    if (!ctl_accept_cycles.exists(addr) || ctl_accept_cycles[addr].size() <= pass) return -1;
+    return ctl_accept_cycles[addr][pass];
   endfunction
 
   // Read one beat of the image
@@ -552,6 +581,7 @@ package tb_top_pkg;
     written_count.delete();
     written_cycle.delete();
     ctl_request_cycles.delete();
+    ctl_accept_cycles.delete();
     desc_fetches = 0;
     job_last_b_cycle.delete();
     job_first_row_cycle.delete();

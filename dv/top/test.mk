@@ -4,7 +4,7 @@ TESTS += top top-directed
 
 TOP_DIR        := dv/top
 TOP_BUILD      := $(BUILD)/top
-TOP_BUILDS     := default small
+TOP_BUILDS     := default small mid
 TOP_SEEDS      := 1 2 3
 TOP_RESET_SEED := 2
 TOP_TIMEOUT    := 600
@@ -17,6 +17,7 @@ TOP_TB         := $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR
                   $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
+TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GD_MAX=128 -GF_MAX=40
 
 # The latency monitor reads documented inter-unit nets of fsh_top; TOP_IA_LATENCY=0 leaves it out
 TOP_IA_LATENCY ?= 1
@@ -32,9 +33,10 @@ endef
 .PHONY: test-top
 test-top:
 	@mkdir -p $(addprefix $(TOP_BUILD)/,$(TOP_BUILDS))
-	@echo "top: building tb_top, default and small builds"
+	@echo "top: building tb_top, default, small and mid builds"
 	@{ $(call top_verilate,$(TOP_BUILD)/default,default); } & \
-	 { $(call top_verilate,$(TOP_BUILD)/small,small); } & wait
+	 { $(call top_verilate,$(TOP_BUILD)/small,small); } & \
+	 { $(call top_verilate,$(TOP_BUILD)/mid,mid); } & wait
 	@failed=""; \
 	for build in $(TOP_BUILDS); do \
 	  if [ "$$(cat $(TOP_BUILD)/$$build/build.rc)" != 0 ]; then \
@@ -73,10 +75,12 @@ TOP_DIRECTED_BUILD := $(BUILD)/top-directed
 TOP_DIRECTED_JOBS  ?= 4
 TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_decerr bf16_d80_unaligned \
                       first_error_order empty_bag_mean slverr_last_row reset_mid_traffic \
-                      desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers
+                      desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers \
+                      ecc_inject stray_after_reset cycle_stamps
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
                         f_not_multiple_n16 latency_every_f_n16
 TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8
+TOP_DIRECTED_mid     := latency_every_f_mid
 TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
 
 # Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label
@@ -102,9 +106,10 @@ endef
 .PHONY: test-top-directed
 test-top-directed:
 	@mkdir -p $(addprefix $(TOP_DIRECTED_BUILD)/,$(TOP_BUILDS))
-	@echo "top-directed: building tb_top, default and small builds"
+	@echo "top-directed: building tb_top, default, small and mid builds"
 	@{ $(call top_verilate,$(TOP_DIRECTED_BUILD)/default,default); } & \
-	 { $(call top_verilate,$(TOP_DIRECTED_BUILD)/small,small); } & wait
+	 { $(call top_verilate,$(TOP_DIRECTED_BUILD)/small,small); } & \
+	 { $(call top_verilate,$(TOP_DIRECTED_BUILD)/mid,mid); } & wait
 	@for build in $(TOP_BUILDS); do \
 	  if [ "$$(cat $(TOP_DIRECTED_BUILD)/$$build/build.rc)" != 0 ]; then \
 	    tail -n 30 $(TOP_DIRECTED_BUILD)/$$build/build.log; \
