@@ -26,7 +26,7 @@ DEFAULT_TIMING = {
 
 # Scenario checks the top-level testbench knows by name
 CHECKS = ("registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero", "proto_err",
-          "table_prefetch")
+          "table_prefetch", "stray_reset", "stamps")
 MEASURES = ("gather", "overlap")
 
 
@@ -53,21 +53,72 @@ def random_f32(rng, count, kind):
         values[pick] = rng.choice(specials, pick.sum())
         odd_nan = rng.random(count) < 0.01
         values[odd_nan] = fm.bits_f32(np.full(odd_nan.sum(), 0xFFA00001, dtype=np.uint32))
+    if kind == "edge":
+        values = edge_f32(rng, values)
     return values
+
+
+# Raw bit patterns for the edge value kind. NaNs, infinities and the largest finite values are
+# kept rare, because one of them in a vector turns most pairs of that vector into NaN and hides
+# the other edges
+EDGE_F32 = np.array([0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF, 0x00800000,
+                     0x80800000, 0x3F800000, 0xBF800000], dtype=np.uint32)
+EDGE_F32_NAN_INF = np.array([0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00000, 0x7F800001, 0xFFA00001,
+                             0x7FBFFFFF, 0x7F7FFFFF, 0xFF7FFFFF], dtype=np.uint32)
+EDGE_F16 = np.array([0x0000, 0x8000, 0x0001, 0x8001, 0x03FF, 0x83FF, 0x0400, 0x3C00, 0xBC00], dtype=np.uint16)
+EDGE_F16_NAN_INF = np.array([0x7C00, 0xFC00, 0x7E00, 0xFE00, 0x7C01, 0xFD55, 0x7BFF, 0xFBFF], dtype=np.uint16)
+EDGE_BF16 = np.array([0x0000, 0x8000, 0x0001, 0x8001, 0x007F, 0x807F, 0x0080, 0x3F80, 0xBF80], dtype=np.uint16)
+EDGE_BF16_NAN_INF = np.array([0x7F80, 0xFF80, 0x7FC0, 0xFFC0, 0x7F81, 0xFFC1, 0x7F7F, 0xFF7F], dtype=np.uint16)
+EDGE_RATE = 0.1
+NAN_INF_RATE = 0.03
+TINY_RATE = 0.25
+
+
+def edge_bits(rng, bits, finite, nan_inf):
+    """Replace some elements by edge patterns of their format, and now and then one by a NaN, an
+    infinity or the largest finite value."""
+    bits = bits.copy()
+    pick = rng.random(bits.size) < EDGE_RATE
+    bits[pick] = rng.choice(finite, pick.sum())
+    if bits.size and rng.random() < NAN_INF_RATE:
+        bits[rng.integers(0, bits.size)] = rng.choice(nan_inf)
+    return bits
+
+
+def edge_scale(rng, kind):
+    """Factor that puts a whole table or dense matrix so low that its products are subnormal."""
+    if kind == "edge" and rng.random() < TINY_RATE:
+        return np.float32(2.0) ** np.float32(-int(rng.integers(60, 72)))
+    return np.float32(1.0)
+
+
+def edge_f32(rng, values):
+    """Scale some values towards the ends of the range and replace others by edge patterns."""
+    values = values.astype(np.float32)
+    scale = rng.random(values.size) < 0.05
+    values[scale] *= np.float32(2.0) ** rng.integers(-140, 50, scale.sum()).astype(np.float32)
+    return fm.bits_f32(edge_bits(rng, fm.f32_bits(values), EDGE_F32, EDGE_F32_NAN_INF))
 
 
 def encode_rows(rng, fmt, dim, rows, kind):
     """Random table contents as bytes, one row per pitch."""
     pitch = fm.row_pitch(fmt, dim)
     out = bytearray(rng.integers(0, 256, rows * pitch, dtype=np.uint8).tobytes())
+    tiny = edge_scale(rng, kind) if fmt != fm.FMT_FP16 else np.float32(1.0)
     for r in range(rows):
         base = r * pitch
         if fmt == fm.FMT_FP32:
-            data = random_f32(rng, dim, kind).astype("<f4").tobytes()
+            data = (random_f32(rng, dim, kind) * tiny).astype("<f4").tobytes()
         elif fmt == fm.FMT_FP16:
-            data = random_f32(rng, dim, kind).astype("<f2").tobytes()
+            data = random_f32(rng, dim, kind).astype("<f2")
+            if kind == "edge":
+                data = edge_bits(rng, data.view("<u2"), EDGE_F16, EDGE_F16_NAN_INF)
+            data = data.tobytes()
         elif fmt == fm.FMT_BF16:
-            data = fm.f32_to_bf16_bits(random_f32(rng, dim, kind)).astype("<u2").tobytes()
+            data = fm.f32_to_bf16_bits(random_f32(rng, dim, kind) * tiny).astype("<u2")
+            if kind == "edge":
+                data = edge_bits(rng, data, EDGE_BF16, EDGE_BF16_NAN_INF)
+            data = data.tobytes()
             if kind == "special":
                 raw = np.frombuffer(data, dtype="<u2").copy()
                 raw[rng.random(dim) < 0.02] = 0xFFC1
@@ -80,9 +131,11 @@ def encode_rows(rng, fmt, dim, rows, kind):
             else:
                 scale = np.float32(rng.standard_normal() * (0.02 if top == 256 else 0.3))
                 bias = np.float32(rng.standard_normal())
+            if kind == "edge" and rng.random() < 0.25:
+                scale, bias = edge_f32(rng, np.array([scale, bias], dtype=np.float32))
             if fmt == fm.FMT_INT4:
                 quant = (quant[0::2] | (quant[1::2] << 4)).astype(np.uint8)
-            data = quant.tobytes() + np.array([scale, bias], dtype="<f4").tobytes()
+            data = quant.tobytes() + (np.array([scale, bias], dtype=np.float32) * tiny).astype("<f4").tobytes()
         out[base:base + len(data)] = data
     return bytes(out)
 
@@ -150,6 +203,7 @@ class CaseBuilder:
         self.pending_write_errors = []
         self.rd_delay = {}
         self.b_holds = []
+        self.flips = {}
 
     def put(self, addr, data):
         self.mem.map_region(addr, len(data), self.rng)
@@ -182,6 +236,8 @@ class CaseBuilder:
         for k, job in enumerate(self.job_specs):
             self.inject_errors(self.jobs[k], job.get("errors", []))
             self.add_delays(self.jobs[k], job.get("delays", []))
+            if "ecc" in job:
+                self.add_flip(k, self.jobs[k], job["ecc"])
             hold = job.get("b_hold")
             if hold is not None:
                 if k + 1 >= len(self.job_specs):
@@ -205,7 +261,8 @@ class CaseBuilder:
 
         # Dense matrix
         dense_size = 2 if flags & fm.FLAG_DENSE_BF16 else 4
-        dense = random_f32(rng, batch * dim, spec.get("dense_values", kind))
+        dense_kind = spec.get("dense_values", kind)
+        dense = random_f32(rng, batch * dim, dense_kind) * edge_scale(rng, dense_kind)
         if dense_size == 2:
             dense_bytes = fm.f32_to_bf16_bits(dense).astype("<u2").tobytes()
         else:
@@ -384,6 +441,37 @@ class CaseBuilder:
             for addr in self.target_beats(info, item):
                 self.rd_delay[addr] = max(cycles, self.rd_delay.get(addr, 0))
 
+    def add_flip(self, number, info, ecc):
+        """An ECC_INJECT armed before the job, aimed at chunk 0 of one vector of sample 0. The
+        rows of every other bag are held back, so that vector is the first one written."""
+        feature = parse_int(ecc.get("feature", 0))
+        bits = [parse_int(b) for b in ecc["bits"]]
+        cycles = parse_int(ecc.get("hold", 2000))
+        if not 1 <= len(bits) <= 2 or not all(0 <= b <= 71 for b in bits):
+            raise CaseError("an ECC flip takes one or two bit positions from 0 to 71")
+        if not 0 <= feature <= len(info["tables"]):
+            raise CaseError(f"ECC flip feature {feature} outside the job")
+        if feature == 0:
+            own = set(self.target_beats(info, {"kind": "dense", "sample": 0}))
+        else:
+            own = set(self.target_beats(info, {"kind": "bag", "table": feature, "sample": 0}))
+        for sample in range(info["batch"]):
+            for other in range(len(info["tables"]) + 1):
+                if (sample, other) == (0, feature):
+                    continue
+                if other == 0:
+                    item = {"kind": "dense", "sample": sample}
+                else:
+                    if not self.bag_indices(info["tables"][other - 1], sample):
+                        raise CaseError(f"sample {sample} feature {other} has no rows to hold back")
+                    item = {"kind": "bag", "table": other, "sample": sample}
+                for addr in self.target_beats(info, item):
+                    if addr in own:
+                        raise CaseError(f"sample {sample} feature {other} shares a row beat with the flipped vector")
+                    self.rd_delay[addr] = max(cycles, self.rd_delay.get(addr, 0))
+        inject = bits[0] | (bits[-1] << 8) | (1 << 16) | ((len(bits) == 2) << 17)
+        self.flips[number] = (inject, (0, feature, bits))
+
     def row_spans(self, info):
         spans = {(t["base"], t["base"] + t["rows"] * t["pitch"]) for t in info["tables"]}
         return sorted(spans)
@@ -391,76 +479,317 @@ class CaseBuilder:
 
 # Random cases
 
+RANDOM_FORMATS = ("fp32", "fp16", "bf16", "int8", "int4")
+RANDOM_MODES = ("sum", "mean", "wsum")
+RANDOM_BASES = (0x3_4000_0000, 0x0000_FFF8_0000, 0xFFFF_E000_0000, 0x10_0000)
+
+# Faults a job may carry, with their relative weights
+FAULTS = {
+    "row": 4, "index": 2, "offset": 2, "weight": 2, "dense": 1, "table_array": 1, "desc": 1, "write": 2,
+    "index_range": 3, "offset_order": 2, "offset_range": 2, "bad_desc": 2, "bad_entry": 2,
+}
+FAULT_RATE = 0.3
+REJECTING = ("table_array", "desc", "bad_desc", "bad_entry")
+
+
+def reset_seed(seed):
+    """Seeds that reset the engine in mid-traffic and then run their jobs again."""
+    return seed % 3 == 2
+
+
 def pick_features(rng, build):
-    edges = [2, 3, build.f_max, build.array_n, build.array_n + 1, build.array_n - 1, 2 * build.array_n + 1]
-    edges = [f for f in edges if 2 <= f <= build.f_max]
-    if rng.random() < 0.3:
-        return int(rng.choice(edges))
+    n, top = build.array_n, build.f_max
+    roll = rng.random()
+    if roll < 0.2:
+        return int(rng.choice([f for f in range(n, top + 1, n) if f >= 2]))
+    if roll < 0.4:
+        return int(rng.choice([f for f in range(n + 1, top + 1, n)] or [top]))
+    if roll < 0.5:
+        return int(rng.choice([2, 3, top - 1, top]))
+    if roll < 0.75:
+        return int(rng.integers(2, min(top, 12) + 1))
+    return int(rng.integers(2, top + 1))
+
+
+def pick_dim(rng, build):
+    if rng.random() < 0.2:
+        return int(rng.choice([16, build.d_max]))
     if rng.random() < 0.5:
-        return int(rng.integers(2, min(build.f_max, 12) + 1))
-    return int(rng.integers(2, build.f_max + 1))
+        return 16 * int(rng.integers(1, min(build.d_max, 64) // 16 + 1))
+    return 16 * int(rng.integers(1, build.d_max // 16 + 1))
+
+
+def row_beats(fmt, dim):
+    """Beats a row read takes on average."""
+    return fm.row_bytes(fm.FORMAT_NAMES[fmt], dim) / fm.BEAT_BYTES + 1
+
+
+def pick(rng, choices):
+    """One item of a list, which may hold integers wider than 64 bits."""
+    return choices[int(rng.integers(0, len(choices)))]
+
+
+def bad_address(rng, good):
+    return pick(rng, [good + 16 * int(rng.integers(1, 4)), good + 4, (1 << 48) + good, 0xFFFF_FFFF_FFFF_FFC0,
+                      1 << 63])
+
+
+def random_tables(rng, features, batch, dim, mode, budget):
+    """Table specs with explicit bags, their row lengths scaled to the budget."""
+    formats = [str(rng.choice(RANDOM_FORMATS)) for _ in range(features - 1)]
+    tables = []
+    owners = []
+    for t, fmt in enumerate(formats):
+        # Share row storage between features to keep the image small
+        share = [k for k in owners if formats[k] == fmt]
+        if share and rng.random() < 0.6:
+            owner = int(rng.choice(share))
+            tspec = {"format": fmt, "same_as": owner + 1}
+            rows = tables[owner]["rows"]
+        else:
+            pitch = fm.row_pitch(fm.FORMAT_NAMES[fmt], dim)
+            rows = 1 if rng.random() < 0.05 else int(rng.integers(2, max(3, min(512, 16384 // pitch)) + 1))
+            tspec = {"format": fmt}
+            owners.append(t)
+        tspec["rows"] = rows
+        shape = rng.choice(["empty", "short", "medium", "long"], p=[0.06, 0.44, 0.35, 0.15])
+        low, high = {"empty": (0, 0), "short": (0, 3), "medium": (0, 12), "long": (1, 48)}[str(shape)]
+        tspec["lengths"] = [int(n) for n in rng.integers(low, high + 1, batch)]
+        if mode != "wsum" and rng.random() < 0.3:
+            # Weights are read in weighted-sum mode only, so any address must pass
+            tspec["entry"] = {"weight_addr": bad_address(rng, 0x40 * int(rng.integers(0, 1 << 20)))}
+        tables.append(tspec)
+
+    # Scale the bags to the budget, then give one bag a few hundred rows where it still fits
+    beats = [row_beats(t["format"], dim) for t in tables]
+    total = sum(sum(t["lengths"]) * b for t, b in zip(tables, beats))
+    if total > budget:
+        # Round at random, so short bags keep a row as often as the budget allows
+        factor = budget / total
+        for tspec in tables:
+            tspec["lengths"] = [int(n * factor + rng.random()) for n in tspec["lengths"]]
+        total = sum(sum(t["lengths"]) * b for t, b in zip(tables, beats))
+    room = [t for t, b in enumerate(beats) if 100 * b <= budget - total]
+    if room and rng.random() < 0.25:
+        t = int(rng.choice(room))
+        longest = min(300, int((budget - total) // beats[t]))
+        tables[t]["lengths"][int(rng.integers(0, batch))] = int(rng.integers(100, longest + 1))
+
+    for tspec in tables:
+        tspec["bags"] = [[int(i) for i in rng.integers(0, tspec["rows"], n)] for n in tspec.pop("lengths")]
+        if "same_as" in tspec:
+            del tspec["rows"]
+    return tables
+
+
+def table_rows(job, t):
+    tspec = job["tables"][t]
+    return job["tables"][tspec["same_as"] - 1]["rows"] if "same_as" in tspec else tspec["rows"]
+
+
+def offsets_of(tspec):
+    if "offsets" in tspec:
+        return tspec["offsets"]
+    offsets = [0]
+    for bag in tspec["bags"]:
+        offsets.append(offsets[-1] + len(bag))
+    return offsets
+
+
+def add_fault(rng, build, job, name):
+    """Add one fault to a job spec. Returns False when the job has nothing it applies to."""
+    tables = job["tables"]
+    batch = job["batch"]
+    resp = str(rng.choice(["slverr", "decerr"]))
+    filled = [t for t, tspec in enumerate(tables) if any(tspec["bags"])]
+    errors = job.setdefault("errors", [])
+    width_bits = 64 if job["idx64"] else 32
+
+    if name == "weight" and job["mode"] != "wsum":
+        return False
+    if name in ("row", "index", "weight", "index_range") and not filled:
+        return False
+    if name in ("row", "index", "weight"):
+        t = int(rng.choice(filled))
+        tspec = tables[t]
+        positions = [(s, k) for s, bag in enumerate(tspec["bags"]) for k in range(len(bag))]
+        sample, k = positions[int(rng.integers(0, len(positions)))]
+        if name == "row":
+            rows = table_rows(job, t)
+            if not 0 <= tspec["bags"][sample][k] < rows:
+                return False
+            # A row named by its index, so the fault stays put when offsets are changed too
+            item = {"kind": "row", "table": t + 1, "row": tspec["bags"][sample][k], "resp": resp}
+            size = fm.row_bytes(fm.FORMAT_NAMES[tspec["format"]], job["dim"])
+            if rng.random() < 0.4:
+                item["beat"] = int(rng.integers(0, -(-size // fm.BEAT_BYTES)))
+            errors.append(item)
+        else:
+            errors.append({"kind": name, "table": t + 1, "pos": sum(len(b) for b in tspec["bags"][:sample]) + k,
+                           "resp": resp})
+        return True
+    if name == "offset":
+        errors.append({"kind": "offset", "table": int(rng.integers(1, len(tables) + 1)),
+                       "entry": int(rng.integers(0, batch + 1)), "resp": resp})
+        return True
+    if name == "dense":
+        item = {"kind": "dense", "sample": int(rng.integers(0, batch)), "resp": resp}
+        if rng.random() < 0.5:
+            size = job["dim"] * (2 if job["dense_bf16"] else 4)
+            item["beat"] = int(rng.integers(0, -(-size // fm.BEAT_BYTES)))
+        errors.append(item)
+        return True
+    if name == "table_array":
+        errors.append({"kind": "table_array", "table": int(rng.integers(1, len(tables) + 1)), "resp": resp})
+        return True
+    if name == "desc":
+        errors.append({"kind": "desc", "resp": resp})
+        return True
+    if name == "write":
+        pitch = fm.output_pitch(len(tables) + 1, job["dim"], job["dense_first"], job["out_bf16"])
+        errors.append({"kind": "write", "sample": int(rng.integers(0, batch)),
+                       "beat": int(rng.integers(0, pitch // fm.BEAT_BYTES)), "resp": resp})
+        return True
+    if name == "index_range":
+        t = int(rng.choice(filled))
+        bags = tables[t]["bags"]
+        sample = int(rng.choice([s for s, bag in enumerate(bags) if bag]))
+        rows = table_rows(job, t)
+        choices = [rows, rows + int(rng.integers(1, 1000)), -1, -(1 << (width_bits - 1))]
+        if width_bits == 64:
+            choices += [(1 << 32) + int(rng.integers(0, rows)), -(1 << 40)]
+        bags[sample][int(rng.integers(0, len(bags[sample])))] = pick(rng, choices)
+        return True
+    if name in ("offset_order", "offset_range"):
+        t = int(rng.integers(0, len(tables)))
+        offsets = list(offsets_of(tables[t]))
+        last = offsets[-1]
+        entry = int(rng.integers(0, batch + 1))
+        if name == "offset_range":
+            choices = [-1, -int(rng.integers(1, 1 << 20))]
+            if width_bits == 64:
+                choices += [1 << 32, (1 << 32) + offsets[entry], 1 << 62, -(1 << 63)]
+            else:
+                choices += [-(1 << 31)]
+            offsets[entry] = pick(rng, choices)
+        else:
+            # Make the entry exceed its successor or fall below its predecessor, staying inside the list
+            if entry < batch and 0 <= offsets[entry + 1] < last:
+                offsets[entry] = int(rng.integers(offsets[entry + 1] + 1, last + 1))
+            elif entry > 0 and 0 < offsets[entry - 1] <= last:
+                offsets[entry] = int(rng.integers(0, offsets[entry - 1]))
+            else:
+                return False
+        tables[t]["offsets"] = offsets
+        return True
+    if name == "bad_desc":
+        choices = {
+            "batch": [0],
+            "tables": [0, build.f_max, 255],
+            "dim": [0, 8, 24, job["dim"] + 8, build.d_max + 16, 0xFFF0],
+            "flags": [(job["flags"] & ~3) | 3, job["flags"] | 0x40, job["flags"] | 0x80],
+            "dense_addr": None, "out_addr": None, "table_addr": None,
+        }
+        field_name = str(rng.choice(list(choices)))
+        if choices[field_name] is None:
+            value = bad_address(rng, 0x40 * int(rng.integers(0, 1 << 20)))
+        else:
+            value = pick(rng, choices[field_name])
+        job.setdefault("desc", {})[field_name] = value
+        return True
+    if name == "bad_entry":
+        t = int(rng.integers(0, len(tables)))
+        choices = ["format", "dim", "base", "index_addr", "offset_addr"]
+        if job["mode"] == "wsum":
+            choices.append("weight_addr")
+        field_name = str(rng.choice(choices))
+        if field_name == "format":
+            value = int(rng.integers(5, 256))
+        elif field_name == "dim":
+            value = pick(rng, [0, job["dim"] + 16, job["dim"] - 16, job["dim"] + 1])
+        else:
+            value = bad_address(rng, 0x40 * int(rng.integers(0, 1 << 20)))
+        tables[t].setdefault("entry", {})[field_name] = value
+        return True
+    raise CaseError(f"unknown fault {name}")
+
+
+def random_job(rng, build, shape, budget, rejectable):
+    dim = pick_dim(rng, build)
+    features = pick_features(rng, build)
+    if shape is not None:
+        features, dim = shape
+    blocks = -(-features // build.array_n)
+    tiles = blocks * (blocks + 1) // 2
+    batch = int(rng.integers(1, 7)) if rng.random() < 0.85 else int(rng.integers(7, 17))
+    batch = max(1, min(batch, 12000 // (tiles * dim)))
+    mode = str(rng.choice(RANDOM_MODES))
+    kind = str(rng.choice(["normal", "edge", "int"], p=[0.45, 0.4, 0.15]))
+    job = {
+        "tag": int(rng.integers(0, 1 << 32)),
+        "batch": batch,
+        "dim": dim,
+        "mode": mode,
+        "idx64": bool(rng.random() < 0.5),
+        "out_bf16": bool(rng.random() < 0.5),
+        "dense_first": bool(rng.random() < 0.5),
+        "dense_bf16": bool(rng.random() < 0.5),
+        "values": kind,
+    }
+    job["flags"] = (fm.MODE_NAMES[mode] | (fm.FLAG_IDX64 if job["idx64"] else 0)
+                    | (fm.FLAG_OUT_BF16 if job["out_bf16"] else 0) | (fm.FLAG_DENSE_FIRST if job["dense_first"] else 0)
+                    | (fm.FLAG_DENSE_BF16 if job["dense_bf16"] else 0))
+    job["tables"] = random_tables(rng, features, batch, dim, mode, budget)
+
+    # Faults, then a slow row now and then so bags finish out of order
+    names = list(FAULTS)
+    weights = np.array([FAULTS[n] for n in names], dtype=float)
+    if rng.random() < FAULT_RATE:
+        count = 1 if rng.random() < 0.7 else 2
+        while count:
+            name = str(rng.choice(names, p=weights / weights.sum()))
+            if name in REJECTING and not rejectable:
+                continue
+            if add_fault(rng, build, job, name):
+                count -= 1
+    filled = [t for t, tspec in enumerate(job["tables"]) if any(tspec["bags"])]
+    if filled and rng.random() < 0.15:
+        t = int(rng.choice(filled))
+        row = int(rng.choice([i for bag in job["tables"][t]["bags"] for i in bag]))
+        if 0 <= row < table_rows(job, t):
+            job["delays"] = [{"kind": "row", "table": t + 1, "row": row, "cycles": int(rng.integers(200, 3000))}]
+    del job["flags"]
+    return job
 
 
 def random_case(seed, build, jobs, budget):
     rng = np.random.default_rng(seed + 1000003)
-    case = {"description": f"random sum jobs from seed {seed}", "jobs": []}
+    case = {"description": f"random jobs from seed {seed}", "jobs": []}
+    case["base"] = int(rng.choice(RANDOM_BASES))
+    stall = 30 if rng.random() < 0.8 else 70
     lat_min = int(rng.integers(1, 30))
     case["timing"] = {
         "rd_latency": [lat_min, lat_min + int(rng.integers(0, 170))],
-        "ar_stall": int(rng.integers(0, 30)),
-        "r_gap": int(rng.integers(0, 30)),
+        "ar_stall": int(rng.integers(0, stall)),
+        "r_gap": int(rng.integers(0, stall)),
         "interleave": int(rng.integers(0, 101)),
-        "aw_stall": int(rng.integers(0, 30)),
-        "w_stall": int(rng.integers(0, 30)),
+        "aw_stall": int(rng.integers(0, stall)),
+        "w_stall": int(rng.integers(0, stall)),
         "b_latency": [1, 1 + int(rng.integers(0, 60))],
     }
+    if reset_seed(seed):
+        case["reset_mid"] = True
     job_budget = budget // jobs
 
-    # The first job of each seed takes one of the edge shapes in turn
+    # The first job of each seed takes one of the edge shapes in turn. It is never rejected on a
+    # seed that resets, because the reset waits for half of the output to be written
     n = build.array_n
     edges = [(build.f_max, build.d_max), (2, build.d_max), (n + 1, 16), (build.f_max, 16),
-             (min(2 * n + 1, build.f_max), 64), (n, build.d_max)]
+             (min(2 * n + 1, build.f_max), 64), (n, build.d_max), (2, 16), (min(2 * n, build.f_max), 32)]
     for number in range(jobs):
-        dim = 16 * int(rng.integers(1, build.d_max // 16 + 1))
-        features = pick_features(rng, build)
-        if number == 0:
-            features, dim = edges[(seed - 1) % len(edges)]
-        batch = int(rng.integers(1, 5))
-        longest = int(rng.choice([0, 1, 2, 4, 8, 16, 64], p=[0.04, 0.16, 0.16, 0.16, 0.16, 0.16, 0.16]))
-        formats = [str(rng.choice(["fp32", "fp16", "bf16"])) for _ in range(features - 1)]
-        pool = []
-        tables = []
-        for t, fmt in enumerate(formats):
-            # Share table contents between features to keep the image small
-            share = [k for k in pool if formats[k] == fmt]
-            if share and rng.random() < 0.6:
-                tspec = {"format": fmt, "same_as": int(rng.choice(share)) + 1}
-            else:
-                pitch = fm.row_pitch(fm.FORMAT_NAMES[fmt], dim)
-                rows = int(rng.integers(1, max(2, min(512, 65536 // pitch)) + 1))
-                tspec = {"format": fmt, "rows": rows}
-                pool.append(t)
-            tspec["bag_len"] = [0, longest]
-            tables.append(tspec)
-        job = {
-            "tag": int(rng.integers(0, 1 << 32)),
-            "batch": batch,
-            "dim": dim,
-            "mode": "sum",
-            "idx64": bool(rng.random() < 0.3),
-            "out_bf16": bool(rng.random() < 0.5),
-            "dense_first": bool(rng.random() < 0.5),
-            "dense_bf16": bool(rng.random() < 0.5),
-            "tables": tables,
-        }
-
-        # Keep the gathered beats within the budget
-        row_beats = max(1, 4 * dim // fm.BEAT_BYTES + 1)
-        while longest > 0 and batch * (features - 1) * longest / 2 * row_beats > job_budget:
-            longest //= 2
-            for tspec in tables:
-                tspec["bag_len"] = [0, longest]
-        case["jobs"].append(job)
+        shape = edges[(seed - 1) % len(edges)] if number == 0 else None
+        rejectable = number != 0 or not reset_seed(seed)
+        case["jobs"].append(random_job(rng, build, shape, job_budget, rejectable))
     return case
 
 
@@ -587,6 +916,8 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
                     f.write(f"rows {k} {low:012x} {high:012x}\n")
         for job, after, cycles in builder.b_holds:
             f.write(f"b_hold {job} {after} {cycles}\n")
+        for k, (inject, _) in sorted(builder.flips.items()):
+            f.write(f"ecc {k} {inject:05x} {results[k].ecc_corrected} {results[k].ecc_uncorrected}\n")
         for name in case.get("checks", []):
             if name not in CHECKS:
                 raise CaseError(f"unknown check {name}")
@@ -605,7 +936,13 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
 
     # Plusargs for checkers bound inside the engine, which cannot read the case
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as f:
-        f.write("+inject_stray\n" if "stray" in case or "proto_err" in case.get("checks", []) else "\n")
+        checks = case.get("checks", [])
+        plusargs = []
+        if "stray" in case or "proto_err" in checks or "stray_reset" in checks:
+            plusargs.append("+inject_stray")
+        if case.get("reset_mid"):
+            plusargs.append("+reset_mid")
+        f.write(" ".join(plusargs) + "\n")
 
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
         for k, result in enumerate(results):
@@ -629,7 +966,8 @@ def run_case(case, build, seed, build_name="default"):
         results = []
         for info, image in zip(builder.jobs, builder.desc_images):
             builder.mem.write(info["desc_addr"], image)
-            results.append(engine.run_job(info["desc_addr"]))
+            flip = builder.flips.get(info["number"], (0, None))[1]
+            results.append(engine.run_job(info["desc_addr"], flip))
         return results
 
     results = run_all()
@@ -638,6 +976,8 @@ def run_case(case, build, seed, build_name="default"):
     if builder.pending_write_errors:
         for info, sample, beat, resp in builder.pending_write_errors:
             result = results[info["number"]]
+            if result.rejected:
+                continue
             addr = result.desc.out_addr + sample * result.out_pitch + beat * fm.BEAT_BYTES
             builder.mem.wr_err[addr] = resp
         results = run_all()
@@ -679,8 +1019,8 @@ def build_from_args(args):
 def main():
     parser = argparse.ArgumentParser(description="Write the memory image and expected results of a test case")
     parser.add_argument("--case", help="directed case description (JSON)")
-    parser.add_argument("--random", type=int, metavar="SEED", help="random sum jobs from a seed")
-    parser.add_argument("--jobs", type=int, default=3, help="jobs in a random case")
+    parser.add_argument("--random", type=int, metavar="SEED", help="random jobs from a seed")
+    parser.add_argument("--jobs", type=int, default=6, help="jobs in a random case")
     parser.add_argument("--budget-beats", type=int, default=12000, help="row beats gathered in a random case")
     parser.add_argument("--build", choices=sorted(fm.BUILDS), default="default")
     for name in ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max"):
@@ -709,7 +1049,8 @@ def main():
         json.dump(case, f, indent=1)
     print(f"gen: {case.get('description', args.case)}, build {build}")
     try:
-        builder, results = generate(case, build, seed, args.out, args.build)
+        with np.errstate(over="ignore", invalid="ignore"):
+            builder, results = generate(case, build, seed, args.out, args.build)
     except CaseError as err:
         print(f"gen: FAIL {err}")
         sys.exit(1)

@@ -1,0 +1,25 @@
+# Regression of seeded random jobs and the directed cases on every tested build, scored job by job.
+# It is not one of the test groups, and test-top runs its first three seeds
+
+REGRESS_BUILD   := $(BUILD)/regress
+REGRESS_BUILDS  ?= $(TOP_BUILDS)
+REGRESS_SEEDS   ?= 1-60
+REGRESS_JOBS    ?= 4
+REGRESS_TIMEOUT ?= 1200
+
+.PHONY: regress
+regress:
+	@mkdir -p $(addprefix $(REGRESS_BUILD)/,$(REGRESS_BUILDS))
+	@echo "regress: building tb_top, $(REGRESS_BUILDS) builds"
+	@$(MAKE) --no-print-directory -j$(REGRESS_JOBS) $(addprefix regress-build/,$(REGRESS_BUILDS))
+	@$(PYTHON) dv/regress/fsh_regress.py --dir $(REGRESS_BUILD) --builds $(REGRESS_BUILDS) \
+	  --seeds "$(REGRESS_SEEDS)" --parallel $(REGRESS_JOBS) --timeout $(REGRESS_TIMEOUT) --python $(PYTHON) \
+	  $(foreach a,$(VLT_RUN),--sim-arg=$(a)) \
+	  $(foreach b,$(REGRESS_BUILDS),$(addprefix --case $(b)/,$(TOP_DIRECTED_$(b)) first_fp32_f2))
+
+regress-build/%:
+	@echo "regress: building tb_top, $* build"
+	@$(call top_verilate,$(REGRESS_BUILD)/$*,$*)
+	@if [ "$$(cat $(REGRESS_BUILD)/$*/build.rc)" != 0 ]; then \
+	  tail -n 30 $(REGRESS_BUILD)/$*/build.log; \
+	  echo "regress: $* build failed, its jobs count as misses"; fi
