@@ -1,0 +1,33 @@
+# Feshie-EMB ORFS design configuration
+
+FSH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# Design and build parameters
+export PLATFORM           = asap7
+export DESIGN_NAME       ?= fsh_top
+export DESIGN_NICKNAME   ?= $(DESIGN_NAME)
+export VERILOG_TOP_PARAMS ?= NUM_RD_PORTS 2 ARRAY_N 16 D_MAX 256 F_MAX 64
+
+# Sources
+export VERILOG_FILES     := $(addprefix $(FSH_ROOT)/,$(filter %.sv %.v,$(shell cat $(FSH_ROOT)/rtl/fsh.f)))
+export VERILOG_DEFINES    = -D FSH_ASAP7_MACROS
+export SDC_FILE           = $(FSH_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# RAM macros, absent until the wrappers map to them
+-include $(FSH_ROOT)/syn/macros.mk
+
+# Corners, timed at the slow one
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and layout
+export CORE_UTILIZATION  ?= 40
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*

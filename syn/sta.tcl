@@ -1,0 +1,39 @@
+# Post-synthesis timing at the slow corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set reports $::env(REPORTS_DIR)
+set corner WC
+
+# Count cells and macros
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+}
+
+# Write the summary
+set worst [sta::worst_slack -max -corner $corner]
+set failing [llength [find_timing_paths -corner $corner -path_delay max \
+  -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]
+set summary [open $reports/sta_summary.txt w]
+puts $summary "design $::env(DESIGN_NAME)"
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary "worst_setup_slack_ps [format %.1f $worst]"
+puts $summary "failing_endpoints $failing"
+close $summary
+puts "sta: $::env(DESIGN_NAME) cells $cells macros $macros worst setup slack [format %.1f $worst] ps"
+
+# Write the failing endpoints and the worst paths
+report_checks -corner $corner -path_delay max -slack_max 0 \
+  -group_path_count 100000 -endpoint_path_count 1 -format end \
+  > $reports/sta_endpoints.txt
+report_checks -corner $corner -path_delay max -group_path_count 2000 \
+  -endpoint_path_count 1 -fields {fanout} -digits 1 \
+  > $reports/sta_paths.txt
