@@ -1,0 +1,132 @@
+// Output writer netlist reset
+
+`timescale 1ns / 1ps
+
+module tb_reset_ow;
+  import fsh_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int CHECK_CYCLES = 8;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   errors = 0;
+
+  // Control inputs idle, data inputs unknown
+  logic                  cmd_ow_job_valid = 1'b0;
+  job_t                  cmd_ow_job = 'x;
+  logic                  flat_ow_sample_valid = 1'b0;
+  osample_t              flat_ow_sample = 'x;
+  logic                  flat_ow_rd_valid = 1'b0;
+  logic [AXI_DATA_W-1:0] flat_ow_rd_data = 'x;
+  logic                  m_axi_wr_awready = 1'b0;
+  logic                  m_axi_wr_wready = 1'b0;
+  logic                  m_axi_wr_bvalid = 1'b0;
+  logic [  AXI_ID_W-1:0] m_axi_wr_bid = 'x;
+  logic [           1:0] m_axi_wr_bresp = 'x;
+  logic [   STAMP_W-1:0] cmd_ow_cycle = 'x;
+
+  wire                   ow_cmd_job_ready;
+  wire                   ow_flat_sample_ready;
+  wire                   ow_flat_rd_valid;
+  wire                   ow_flat_rd_slot;
+  wire  [OUT_BEAT_W-1:0] ow_flat_rd_beat;
+  wire                   ow_flat_free_valid;
+  wire                   ow_flat_free_slot;
+  wire                   m_axi_wr_awvalid;
+  wire  [    ADDR_W-1:0] m_axi_wr_awaddr;
+  wire  [  AXI_ID_W-1:0] m_axi_wr_awid;
+  wire  [ AXI_LEN_W-1:0] m_axi_wr_awlen;
+  wire  [           2:0] m_axi_wr_awsize;
+  wire  [           1:0] m_axi_wr_awburst;
+  wire                   m_axi_wr_wvalid;
+  wire  [AXI_DATA_W-1:0] m_axi_wr_wdata;
+  wire  [AXI_STRB_W-1:0] m_axi_wr_wstrb;
+  wire                   m_axi_wr_wlast;
+  wire                   m_axi_wr_bready;
+  wire                   ow_cmd_end_valid;
+  wire  [$bits(jend_t)-1:0] ow_cmd_end;
+  wire                   ow_cmd_stray;
+
+  fsh_ow dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cmd_ow_job_valid    (cmd_ow_job_valid),
+      .ow_cmd_job_ready    (ow_cmd_job_ready),
+      .cmd_ow_job          (cmd_ow_job),
+      .flat_ow_sample_valid(flat_ow_sample_valid),
+      .ow_flat_sample_ready(ow_flat_sample_ready),
+      .flat_ow_sample      (flat_ow_sample),
+      .ow_flat_rd_valid    (ow_flat_rd_valid),
+      .ow_flat_rd_slot     (ow_flat_rd_slot),
+      .ow_flat_rd_beat     (ow_flat_rd_beat),
+      .flat_ow_rd_valid    (flat_ow_rd_valid),
+      .flat_ow_rd_data     (flat_ow_rd_data),
+      .ow_flat_free_valid  (ow_flat_free_valid),
+      .ow_flat_free_slot   (ow_flat_free_slot),
+      .m_axi_wr_awvalid    (m_axi_wr_awvalid),
+      .m_axi_wr_awready    (m_axi_wr_awready),
+      .m_axi_wr_awaddr     (m_axi_wr_awaddr),
+      .m_axi_wr_awid       (m_axi_wr_awid),
+      .m_axi_wr_awlen      (m_axi_wr_awlen),
+      .m_axi_wr_awsize     (m_axi_wr_awsize),
+      .m_axi_wr_awburst    (m_axi_wr_awburst),
+      .m_axi_wr_wvalid     (m_axi_wr_wvalid),
+      .m_axi_wr_wready     (m_axi_wr_wready),
+      .m_axi_wr_wdata      (m_axi_wr_wdata),
+      .m_axi_wr_wstrb      (m_axi_wr_wstrb),
+      .m_axi_wr_wlast      (m_axi_wr_wlast),
+      .m_axi_wr_bvalid     (m_axi_wr_bvalid),
+      .m_axi_wr_bready     (m_axi_wr_bready),
+      .m_axi_wr_bid        (m_axi_wr_bid),
+      .m_axi_wr_bresp      (m_axi_wr_bresp),
+      .ow_cmd_end_valid    (ow_cmd_end_valid),
+      .ow_cmd_end          (ow_cmd_end),
+      .cmd_ow_cycle        (cmd_ow_cycle),
+      .ow_cmd_stray        (ow_cmd_stray)
+  );
+
+  always #1.25 clk = ~clk;
+
+  task automatic check_known(input string name, input logic value);
+    if (value !== 1'b0 && value !== 1'b1) begin
+      $display("ERROR reset: %s is %b at %0t", name, value, $time);
+      errors++;
+    end
+  endtask
+
+  // Check every valid, ready and stray output
+  task automatic check_controls();
+    check_known("ow_cmd_job_ready", ow_cmd_job_ready);
+    check_known("ow_flat_sample_ready", ow_flat_sample_ready);
+    check_known("ow_flat_rd_valid", ow_flat_rd_valid);
+    check_known("ow_flat_free_valid", ow_flat_free_valid);
+    check_known("m_axi_wr_awvalid", m_axi_wr_awvalid);
+    check_known("m_axi_wr_wvalid", m_axi_wr_wvalid);
+    check_known("m_axi_wr_bready", m_axi_wr_bready);
+    check_known("ow_cmd_end_valid", ow_cmd_end_valid);
+    check_known("ow_cmd_stray", ow_cmd_stray);
+  endtask
+
+  initial begin
+    // Hold reset from time zero
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    $display("reset: %0d cycles in reset, checking controls", RESET_CYCLES);
+    check_controls();
+
+    // Release away from the clock edge
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("reset: released, checking controls for %0d cycles", CHECK_CYCLES);
+    repeat (CHECK_CYCLES) begin
+      @(negedge clk);
+      check_controls();
+    end
+
+    if (errors == 0) $display("PASS gate reset fsh_ow");
+    else $display("FAIL gate reset fsh_ow: %0d unknown control values", errors);
+    $finish;
+  end
+
+endmodule

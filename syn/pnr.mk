@@ -1,0 +1,82 @@
+# Layout and netlist checks
+
+PNR_WORK    = $(abspath $(BUILD))/pnr
+PNR_REPORTS = $(PNR_WORK)/reports/asap7
+PNR_LOGS    = $(PNR_WORK)/logs
+PNR_CORES  ?= 4
+
+# Tree the runs read. Point it at a copy of rtl/ and syn/ to keep a long run
+# apart from edits made while it runs.
+PNR_SOURCE ?= $(CURDIR)
+
+# Layout runs, one at a time in this order
+PNR_RUNS ?= ow cmd issue flat ia rob idx spad fp32_mul fp32_add
+
+# Run design and build parameters. A run takes the default build unless it
+# would pass about 40,000 cells, because 60,000 cells take 18 GB to route.
+# Larger units shrink only their build parameters, to a size that a unit or
+# top-level test also runs. The pooling and dequantizing units take no
+# parameter, so only their arithmetic parts are laid out.
+PNR_DESIGN_ow       = fsh_ow
+PNR_PARAMS_ow       =
+PNR_DESIGN_cmd      = fsh_cmd
+PNR_PARAMS_cmd      = NUM_RD_PORTS 2 IDS_PER_PORT 64 ARRAY_N 16 D_MAX 256 F_MAX 64
+PNR_DESIGN_issue    = fsh_issue
+PNR_PARAMS_issue    = NUM_RD_PORTS 2 IDS_PER_PORT 64
+PNR_DESIGN_flat     = fsh_flat
+PNR_PARAMS_flat     = ARRAY_N 16 D_MAX 256 F_MAX 64
+PNR_DESIGN_ia       = fsh_ia
+PNR_PARAMS_ia       = ARRAY_N 2 D_MAX 16 F_MAX 6
+PNR_DESIGN_rob      = fsh_rob
+PNR_PARAMS_rob      = NUM_RD_PORTS 1 IDS_PER_PORT 4
+PNR_DESIGN_idx      = fsh_idx
+PNR_PARAMS_idx      = D_MAX 64 F_MAX 16
+PNR_DESIGN_spad     = fsh_spad
+PNR_PARAMS_spad     = ARRAY_N 8 D_MAX 64 F_MAX 16
+PNR_DESIGN_fp32_mul = fsh_fp32_mul
+PNR_PARAMS_fp32_mul =
+PNR_DESIGN_fp32_add = fsh_fp32_add
+PNR_PARAMS_fp32_add =
+
+# ORFS call for one run
+pnr_orfs = FSH_LAYOUT=1 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(abspath $(PNR_SOURCE))/syn/config.mk WORK_HOME=$(PNR_WORK) \
+           DESIGN_NAME=$(PNR_DESIGN_$(1)) FLOW_VARIANT=$(1) \
+           VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(1))' NUM_CORES=$(PNR_CORES)
+
+include dv/gate/gate.mk
+
+.PHONY: pnr pnr-check
+
+# Lay out every run, one at a time, then check the layouts and one netlist
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_LOGS)
+	@for run in $(PNR_RUNS); do \
+	  echo "pnr-$$run: layout, log in $(PNR_LOGS)/pnr-$$run.log"; \
+	  if $(MAKE) --no-print-directory pnr-run-$$run > $(PNR_LOGS)/pnr-$$run.log 2>&1; \
+	  then echo "pnr-$$run: done"; else echo "pnr-$$run: FAILED"; fi; \
+	done
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	exit $$status
+
+pnr-check:
+	@$(PYTHON) syn/pnr_check.py $(PNR_WORK) $(foreach run,$(PNR_RUNS),$(run):$(PNR_DESIGN_$(run)))
+
+# Synthesize one run only, to size it before layout
+pnr-synth-%:
+	@test -n "$(PNR_DESIGN_$*)" || { echo "pnr: no run named $*"; exit 1; }
+	@echo "pnr-$*: $(PNR_DESIGN_$*) $(or $(PNR_PARAMS_$*),full size), synthesis"
+	$(call pnr_orfs,$*) synth
+	@grep -m1 -E ' cells$$' $(PNR_REPORTS)/$(PNR_DESIGN_$*)/$*/synth_stat.txt
+
+# Lay out one run from synthesis to the final report
+pnr-run-%:
+	@test -n "$(PNR_DESIGN_$*)" || { echo "pnr: no run named $*"; exit 1; }
+	@echo "pnr-$*: $(PNR_DESIGN_$*) $(or $(PNR_PARAMS_$*),full size), $(PNR_CORES) threads"
+	$(call pnr_orfs,$*) finish
+	$(call pnr_orfs,$*) RUN_SCRIPT=$(abspath $(PNR_SOURCE))/syn/pnr_sta.tcl \
+	  RUN_LOG_NAME_STEM=pnr_sta run
+	@$(PYTHON) syn/pnr_check.py $(PNR_WORK) $*:$(PNR_DESIGN_$*)
