@@ -128,6 +128,29 @@ module fsh_axi_rd_chk
     else $error("fsh_axi_rd_chk: port %0d R changed while stalled", p);
   end
 
+  // Cover points
+
+  // Count bursts without their last beat. The count clears on a clock edge
+  // in reset, so the first edge of a reset still sees the bursts left open.
+  int open_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 0;
+    end else begin
+      int open;
+      open = open_q;
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        if (arvalid[p] && arready[p]) open++;
+        if (rvalid[p] && rready[p] && rlast[p]) open--;
+      end
+      open_q <= open;
+    end
+  end
+
+  c_rd_reset_outstanding :
+  cover property (disable iff (1'b0) edge_seen && !rst_n && open_q > 0);
+
 endmodule
 
 bind fsh_top fsh_axi_rd_chk #(

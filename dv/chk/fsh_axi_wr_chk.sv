@@ -193,6 +193,16 @@ module fsh_axi_wr_chk
   assert property (!allow_stray && bvalid |-> waiting != 0)
   else $error("fsh_axi_wr_chk: B response with no write waiting");
 
+  // Cover points
+
+  // Keep the count of the edge before, which the asynchronous reset does not clear
+  int unsigned waiting_before_q;
+
+  always @(posedge clk) waiting_before_q <= waiting;
+
+  c_wr_reset_outstanding :
+  cover property (disable iff (1'b0) edge_seen && !rst_n && waiting_before_q != 0);
+
 endmodule
 
 bind fsh_top fsh_axi_wr_chk u_fsh_axi_wr_chk (

@@ -182,6 +182,10 @@ module fsh_flat_chk
   ))
   else $error("fsh_flat_chk: hand-over changed while stalled");
 
+  // Cover points
+  c_flat_both_slots_busy :
+  cover property (slot_busy_q == 2'b11);
+
 endmodule
 
 bind fsh_flat fsh_flat_chk #(

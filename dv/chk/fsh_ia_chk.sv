@@ -34,7 +34,9 @@ module fsh_ia_chk
     input logic stat_push_valid,
     input logic stat_push_ready,
     input logic stat_pop,
-    input logic stat_head_valid
+    input logic stat_head_valid,
+
+    input sample_t spad_ia_start
 );
 
   localparam int CHUNK_ELEMS = POOL_LANES / ARRAY_N;
@@ -161,6 +163,23 @@ module fsh_ia_chk
   assert property (stat_pop |-> stat_head_valid)
   else $error("fsh_ia_chk: sample done without its status");
 
+  // Cover points
+  int start_features;
+
+  assign start_features = int'(spad_ia_start.meta.last_feature) + 1;
+
+  c_ia_start_f2 :
+  cover property (spad_ia_start_valid && start_features == 2);
+
+  c_ia_start_f_mod_n_1 :
+  cover property (spad_ia_start_valid && start_features > ARRAY_N && start_features % ARRAY_N == 1);
+
+  c_ia_start_f_not_multiple :
+  cover property (spad_ia_start_valid && start_features > ARRAY_N && start_features % ARRAY_N > 1);
+
+  c_ia_rd_masked :
+  cover property (ia_spad_rd_valid && ia_spad_rd_mask != '1);
+
 endmodule
 
 bind fsh_ia fsh_ia_chk #(
@@ -192,5 +211,6 @@ bind fsh_ia fsh_ia_chk #(
     .stat_push_valid    (u_out.feed_out_stat_valid),
     .stat_push_ready    (u_out.stat_push_ready),
     .stat_pop           (u_out.row_done),
-    .stat_head_valid    (u_out.stat_head_valid)
+    .stat_head_valid    (u_out.stat_head_valid),
+    .spad_ia_start      (spad_ia_start)
 );

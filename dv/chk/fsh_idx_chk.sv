@@ -21,7 +21,12 @@ module fsh_idx_chk
     input rowreq_t       idx_issue_row,
     input logic          idx_rob_bag_valid,
     input logic          rob_idx_bag_ready,
-    input bag_t          idx_rob_bag
+    input bag_t          idx_rob_bag,
+    input logic          walk_bag_valid,
+    input logic          walk_low_err,
+    input logic          walk_high_err,
+    input logic          walk_out_of_range,
+    input logic          walk_decreasing
 );
 
   localparam int TAGS = 2 ** CTRL_TAG_W;
@@ -199,6 +204,24 @@ module fsh_idx_chk
   )])
   else $error("fsh_idx_chk: half still free after its job token");
 
+  // Cover points
+  logic walk_clean;
+
+  assign walk_clean = walk_bag_valid && !walk_low_err && !walk_high_err;
+
+  c_idx_offset_decreasing :
+  cover property (walk_clean && !walk_out_of_range && walk_decreasing);
+
+  c_idx_offset_out_of_range :
+  cover property (walk_clean && walk_out_of_range);
+
+  c_idx_offset_rd_err :
+  cover property (walk_bag_valid && (walk_low_err || walk_high_err));
+
+  c_idx_empty_bag :
+  cover property (idx_rob_bag_valid && rob_idx_bag_ready && idx_rob_bag.rows == '0 &&
+                  !idx_rob_bag.poison);
+
 endmodule
 
 bind fsh_idx fsh_idx_chk u_fsh_idx_chk (
@@ -220,5 +243,10 @@ bind fsh_idx fsh_idx_chk u_fsh_idx_chk (
     .idx_issue_row       (idx_issue_row),
     .idx_rob_bag_valid   (idx_rob_bag_valid),
     .rob_idx_bag_ready   (rob_idx_bag_ready),
-    .idx_rob_bag         (idx_rob_bag)
+    .idx_rob_bag         (idx_rob_bag),
+    .walk_bag_valid      (u_walk.tok_push_valid && !u_walk.walk_dense_q2),
+    .walk_low_err        (u_walk.walk_err_low_q2),
+    .walk_high_err       (u_walk.walk_err_high_q2),
+    .walk_out_of_range   (u_walk.walk_low_bad_q2 || u_walk.walk_high_bad_q2),
+    .walk_decreasing     (u_walk.bag_decreasing)
 );

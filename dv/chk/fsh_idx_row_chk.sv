@@ -10,7 +10,14 @@ module fsh_idx_row_chk
     input logic                      row_valid_q4,
     input logic [               3:0] out_level,
     input logic                      cur_end,
-    input logic                      end_fire
+    input logic                      end_fire,
+    input logic                      row_valid_q1,
+    input logic                      row_dense_q1,
+    input logic [  LIST_ENTRY_W-1:0] row_index_q1,
+    input logic                      row_index_err_q1,
+    input logic                      row_weighted_q1,
+    input logic                      row_weight_err_q1,
+    input logic [  LIST_ENTRY_W-1:0] row_table_rows
 );
 
   default clocking cb @(posedge clk);
@@ -33,15 +40,39 @@ module fsh_idx_row_chk
   assert property (end_fire |-> cur_end && (out_level == '0))
   else $error("fsh_idx_row_chk: job end released with rows pending");
 
+  // Cover points
+  logic table_row;
+
+  assign table_row = row_valid_q1 && !row_dense_q1;
+
+  c_idx_index_eq_rows :
+  cover property (table_row && !row_index_err_q1 && row_index_q1 == row_table_rows);
+
+  c_idx_index_negative :
+  cover property (table_row && !row_index_err_q1 && row_index_q1[LIST_ENTRY_W-1]);
+
+  c_idx_index_rd_err :
+  cover property (table_row && row_index_err_q1);
+
+  c_idx_weight_rd_err :
+  cover property (table_row && !row_index_err_q1 && row_weighted_q1 && row_weight_err_q1);
+
 endmodule
 
 bind fsh_idx_row fsh_idx_row_chk u_fsh_idx_row_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .token_credit_q(token_credit_q),
-    .bag_rows_sent (bag_rows_sent),
-    .row_valid_q4  (row_valid_q4),
-    .out_level     (out_level),
-    .cur_end       (cur_end),
-    .end_fire      (end_fire)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .token_credit_q   (token_credit_q),
+    .bag_rows_sent    (bag_rows_sent),
+    .row_valid_q4     (row_valid_q4),
+    .out_level        (out_level),
+    .cur_end          (cur_end),
+    .end_fire         (end_fire),
+    .row_valid_q1     (row_valid_q1),
+    .row_dense_q1     (row_dense_q1),
+    .row_index_q1     (row_index_q1),
+    .row_index_err_q1 (row_index_err_q1),
+    .row_weighted_q1  (row_weighted_q1),
+    .row_weight_err_q1(row_weight_err_q1),
+    .row_table_rows   (LIST_ENTRY_W'(row_table_q1.rows))
 );

@@ -31,7 +31,11 @@ module fsh_ow_chk
     input logic     [$clog2(WR_OUTSTANDING+1)-1:0] info_level,
     input logic     [       $clog2(W_DEPTH+1)-1:0] w_reserved_q,
     input logic     [       $clog2(W_DEPTH+1)-1:0] w_level,
-    input logic                                    w_push_ready
+    input logic                                    w_push_ready,
+    input logic                                    burst_fire,
+    input logic                                    page_cut,
+    input logic                                    end_push,
+    input logic                                    job_rejected_q
 );
 
   localparam int INFLIGHT_W = $clog2(FLAT_RD_LAT + 2) + 1;
@@ -164,6 +168,19 @@ module fsh_ow_chk
   ))
   else $error("fsh_ow_chk: stray flag does not match the response");
 
+  // Cover points
+  c_ow_page_split :
+  cover property (burst_fire && page_cut);
+
+  c_ow_b_wait_max :
+  cover property (int'(aw_wait_q) == WR_OUTSTANDING);
+
+  c_ow_reject_behind_b :
+  cover property (end_push && job_rejected_q && aw_wait_q != '0);
+
+  c_ow_stray :
+  cover property (ow_cmd_stray);
+
 endmodule
 
 bind fsh_ow fsh_ow_chk #(
@@ -195,5 +212,9 @@ bind fsh_ow fsh_ow_chk #(
     .info_level          (info_level),
     .w_reserved_q        (w_reserved_q),
     .w_level             (w_level),
-    .w_push_ready        (w_push_ready)
+    .w_push_ready        (w_push_ready),
+    .burst_fire          (burst_fire),
+    .page_cut            (int'(page_left) < WR_BURST_MAX && int'(page_left) < int'(burst_left_q)),
+    .end_push            (end_push),
+    .job_rejected_q      (job_rejected_q)
 );

@@ -236,6 +236,106 @@ module fsh_pool_chk
   assert property (!(capture_mean && in_weighted))
   else $error("fsh_pool_chk: mean multiply and weighted term in the same cycle");
 
+  // Cover points
+
+  covergroup cg_pool_format_mode @(posedge clk iff (rst_n && in_enter));
+    cp_format: coverpoint in_ctl.fmt {
+      bins fp32 = {FMT_FP32};
+      bins fp16 = {FMT_FP16};
+      bins bf16 = {FMT_BF16};
+      bins int8 = {FMT_INT8};
+      bins int4 = {FMT_INT4};
+    }
+    cp_mode: coverpoint in_ctl.mode {
+      bins sum = {MODE_SUM}; bins mean = {MODE_MEAN}; bins wsum = {MODE_WSUM};
+    }
+    x_format_mode: cross cp_format, cp_mode;
+  endgroup
+
+  cg_pool_format_mode u_cg_pool_format_mode = new;
+
+  c_pool_empty_mean :
+  cover property (deq_pool_valid && pool_pipe_en && in_ctl.empty && in_ctl.mode == MODE_MEAN);
+
+  // Pieces of the adder loop, one entry per enabled cycle
+  localparam int DIM_64 = 64 / DIM_STEP - 1;
+  localparam int DIM_128 = 128 / DIM_STEP - 1;
+
+  logic [FP_ADD_STAGES-1:0] loop_valid_q;
+  bag_tag_t loop_tag_q[FP_ADD_STAGES];
+  logic [1:0] loop_class_q[FP_ADD_STAGES];
+  logic [1:0] in_class;
+  int loop_pieces;
+  int loop_bags;
+  logic loop_one_class;
+
+  assign in_class = int'(in_ctl.meta.dim) <= DIM_64 ? 2'd0 : int'(in_ctl.meta.dim) <= DIM_128 ? 2'd1 : 2'd2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid_q <= '0;
+    end else if (pool_pipe_en) begin
+      loop_valid_q <= {loop_valid_q[FP_ADD_STAGES-2:0], in_rows};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pool_pipe_en) begin
+      loop_tag_q[0]   <= in_tag;
+      loop_class_q[0] <= in_class;
+      for (int i = 1; i < FP_ADD_STAGES; i++) begin
+        loop_tag_q[i]   <= loop_tag_q[i-1];
+        loop_class_q[i] <= loop_class_q[i-1];
+      end
+    end
+  end
+
+  function automatic bit seen_before(int i);
+    for (int j = 0; j < i; j++) begin
+      if (loop_valid_q[j] && loop_tag_q[j] == loop_tag_q[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Count the bags in the loop
+  always_comb begin
+    loop_pieces = 0;
+    loop_bags = 0;
+    loop_one_class = 1'b1;
+    for (int i = 0; i < FP_ADD_STAGES; i++) begin
+      if (loop_valid_q[i]) begin
+        loop_pieces++;
+        if (!seen_before(i)) loop_bags++;
+        if (loop_class_q[i] != loop_class_q[0]) loop_one_class = 1'b0;
+      end
+    end
+  end
+
+  c_pool_interleave_d64 :
+  cover property (loop_valid_q[0] && loop_one_class && loop_class_q[0] == 2'd0 && loop_bags == 4);
+
+  c_pool_interleave_d128 :
+  cover property (loop_valid_q[0] && loop_one_class && loop_class_q[0] == 2'd1 && loop_bags == 2);
+
+  c_pool_interleave_d256 :
+  cover property (loop_valid_q[0] && loop_one_class && loop_class_q[0] == 2'd2 && loop_bags == 1 &&
+                  loop_pieces >= 3);
+
+  // Back at the adder input after the minimum spacing, BF16 at D = 128
+  logic min_spacing;
+
+  always_comb begin
+    min_spacing = 1'b0;
+    for (int a = 0; a < NUM_ACC; a++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        if (touch[a][h] && since_q[a][h] == SINCE_W'(FP_ADD_STAGES - 1)) min_spacing = 1'b1;
+      end
+    end
+  end
+
+  c_pool_min_spacing_bf16_d128 :
+  cover property (min_spacing && in_ctl.fmt == FMT_BF16 && int'(in_ctl.meta.dim) == DIM_128);
+
 endmodule
 
 bind fsh_pool fsh_pool_chk u_fsh_pool_chk (

@@ -21,7 +21,16 @@ module fsh_rob_chk
     input rob_burst_t [NUM_RD_PORTS-1:0]                  issue_rob_burst,
     input logic       [NUM_RD_PORTS-1:0]                  rob_issue_id_free_valid,
     input logic       [NUM_RD_PORTS-1:0]                  beat_valid,
-    input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] beat_entry
+    input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] beat_entry,
+    input logic                                           idx_rob_bag_valid,
+    input bag_t                                           idx_rob_bag,
+    input logic                                           issue_rob_alloc_valid,
+    input rob_alloc_t                                     issue_rob_alloc,
+    input logic       [NUM_RD_PORTS-1:0]                  done_valid_q,
+    input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] done_entry_q,
+    input logic       [NUM_RD_PORTS-1:0]                  done_err_q,
+    input logic                                           sel_valid,
+    input logic                                           rob_cmd_stray
 );
 
   localparam int GAP_W = $clog2(FP_ADD_STAGES + 1);
@@ -72,14 +81,14 @@ module fsh_rob_chk
   logic [1:0] taken_halves;
   logic spaced;
 
-  assign taken = rob_deq_valid && pool_pipe_en && !rob_deq_piece.empty;
-  assign taken_halves = (rob_deq_piece.fmt != FMT_FP32) ? 2'b11 :
-                        (rob_deq_piece.half ? 2'b10 : 2'b01);
+  assign taken = rob_deq_valid && pool_pipe_en && !rob_deq_piece.ctl.empty;
+  assign taken_halves = (rob_deq_piece.ctl.fmt != FMT_FP32) ? 2'b11 :
+                        (rob_deq_piece.ctl.half ? 2'b10 : 2'b01);
 
   always_comb begin
     spaced = 1'b1;
     for (int h = 0; h < 2; h++) begin
-      if (taken_halves[h] && (gap_q[rob_deq_piece.acc][h] < GAP_W'(FP_ADD_STAGES))) begin
+      if (taken_halves[h] && (gap_q[rob_deq_piece.ctl.acc][h] < GAP_W'(FP_ADD_STAGES))) begin
         spaced = 1'b0;
       end
     end
@@ -91,7 +100,7 @@ module fsh_rob_chk
     end else if (pool_pipe_en) begin
       for (int a = 0; a < NUM_ACC; a++) begin
         for (int h = 0; h < 2; h++) begin
-          if (taken && (rob_deq_piece.acc == ACC_W'(a)) && taken_halves[h]) begin
+          if (taken && (rob_deq_piece.ctl.acc == ACC_W'(a)) && taken_halves[h]) begin
             gap_q[a][h] <= GAP_W'(1);
           end else if (gap_q[a][h] != '1) begin
             gap_q[a][h] <= gap_q[a][h] + GAP_W'(1);
@@ -106,7 +115,7 @@ module fsh_rob_chk
   else
     $error(
         "fsh_rob_chk: accumulator %0d lanes used again within %0d enabled cycles",
-        rob_deq_piece.acc,
+        rob_deq_piece.ctl.acc,
         FP_ADD_STAGES
     );
 
@@ -117,7 +126,7 @@ module fsh_rob_chk
     if (!rst_n) begin
       mean_gap_q <= '1;
     end else if (pool_pipe_en) begin
-      if (taken && (rob_deq_piece.mode == MODE_MEAN)) begin
+      if (taken && (rob_deq_piece.ctl.mode == MODE_MEAN)) begin
         mean_gap_q <= DRAIN_GAP_W'(1);
       end else if (mean_gap_q != '1) begin
         mean_gap_q <= mean_gap_q + DRAIN_GAP_W'(1);
@@ -126,7 +135,7 @@ module fsh_rob_chk
   end
 
   a_mult_drain :
-  assert property (taken && (rob_deq_piece.mode == MODE_WSUM) |->
+  assert property (taken && (rob_deq_piece.ctl.mode == MODE_WSUM) |->
       (mean_gap_q >= DRAIN_GAP_W'(ROB_MULT_DRAIN)))
   else $error("fsh_rob_chk: weighted piece %0d enabled cycles after a mean piece", mean_gap_q);
 
@@ -177,6 +186,108 @@ module fsh_rob_chk
   assert property (rob_ctl_resp_valid == ctl_hit_q)
   else $error("fsh_rob_chk: control response %0d, expected %0d", rob_ctl_resp_valid, ctl_hit_q);
 
+  // Cover points
+
+  // Track the rows of the recent bags in request order. Row-table entries
+  // are allocated in that order, so each entry maps to one row number.
+  localparam int BAGS_KEPT = 64;
+
+  int unsigned bag_first_q[$];
+  int unsigned bag_rows_q[$];
+  int unsigned rows_tokened_q;
+  int unsigned rows_allocated_q;
+  int unsigned entry_row_q[ROB_ENTRIES];
+  bit entry_done_q[ROB_ENTRIES];
+  bit err_after_next;
+
+  function automatic bit row_done(int unsigned row);
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      if (entry_row_q[e] == row && entry_done_q[e]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Find whether an erroring row closes its bag after the next bag has fully returned
+  function automatic bit closes_after_next(int unsigned row);
+    for (int b = 0; b + 1 < bag_first_q.size(); b++) begin
+      if (row == bag_first_q[b] + bag_rows_q[b] - 1) begin
+        if (bag_first_q[b+1] + bag_rows_q[b+1] > rows_allocated_q) return 1'b0;
+        for (int r = 0; r < bag_rows_q[b+1]; r++) begin
+          if (!row_done(bag_first_q[b+1] + r)) return 1'b0;
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    err_after_next <= 1'b0;
+    if (!rst_n) begin
+      bag_first_q.delete();
+      bag_rows_q.delete();
+      rows_tokened_q   <= 0;
+      rows_allocated_q <= 0;
+      for (int e = 0; e < ROB_ENTRIES; e++) entry_done_q[e] <= 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        if (done_valid_q[p] && done_err_q[p] && closes_after_next(
+                entry_row_q[done_entry_q[p]]
+            )) begin
+          err_after_next <= 1'b1;
+        end
+      end
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        if (done_valid_q[p]) entry_done_q[done_entry_q[p]] <= 1'b1;
+      end
+      if (issue_rob_alloc_valid) begin
+        entry_row_q[issue_rob_alloc.entry] <= rows_allocated_q;
+        entry_done_q[issue_rob_alloc.entry] <= issue_rob_alloc.bursts == '0;
+        rows_allocated_q <= rows_allocated_q + 1;
+      end
+      if (idx_rob_bag_valid && rob_idx_bag_ready && idx_rob_bag.rows != '0) begin
+        bag_first_q.push_back(rows_tokened_q);
+        bag_rows_q.push_back(int'(idx_rob_bag.rows));
+        rows_tokened_q <= rows_tokened_q + int'(idx_rob_bag.rows);
+        if (bag_first_q.size() > BAGS_KEPT) begin
+          void'(bag_first_q.pop_front());
+          void'(bag_rows_q.pop_front());
+        end
+      end
+    end
+  end
+
+  c_rob_err_last_row_after_next :
+  cover property (err_after_next);
+
+  // A read error of one sample released after an index range error of the next
+  logic [SERIAL_W-1:0] range_serial_q;
+  logic range_seen_q;
+  logic piece_taken;
+
+  assign piece_taken = rob_deq_valid && pool_pipe_en && !rob_deq_piece.ctl.empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_seen_q <= 1'b0;
+    end else if (piece_taken && rob_deq_piece.ctl.err == ERR_IDX_RANGE) begin
+      range_seen_q   <= 1'b1;
+      range_serial_q <= rob_deq_piece.ctl.meta.serial;
+    end
+  end
+
+  c_rob_rd_err_after_later_range :
+  cover property (piece_taken && rob_deq_piece.ctl.err == ERR_RD && range_seen_q &&
+                  range_serial_q == rob_deq_piece.ctl.meta.serial + SERIAL_W'(1));
+
+  c_rob_stray :
+  cover property (rob_cmd_stray);
+
+  if (NUM_RD_PORTS > 1) begin : g_two_ports_cover
+    c_rob_two_ports_done :
+    cover property (done_valid_q[0] && done_valid_q[1] && issue_rob_alloc_valid && sel_valid);
+  end
+
 endmodule
 
 bind fsh_rob fsh_rob_chk #(
@@ -198,5 +309,14 @@ bind fsh_rob fsh_rob_chk #(
     .issue_rob_burst        (issue_rob_burst),
     .rob_issue_id_free_valid(rob_issue_id_free_valid),
     .beat_valid             (beat_valid),
-    .beat_entry             (beat_entry)
+    .beat_entry             (beat_entry),
+    .idx_rob_bag_valid      (idx_rob_bag_valid),
+    .idx_rob_bag            (idx_rob_bag),
+    .issue_rob_alloc_valid  (issue_rob_alloc_valid),
+    .issue_rob_alloc        (issue_rob_alloc),
+    .done_valid_q           (done_valid_q),
+    .done_entry_q           (done_entry_q),
+    .done_err_q             (done_err_q),
+    .sel_valid              (sel_valid),
+    .rob_cmd_stray          (rob_cmd_stray)
 );

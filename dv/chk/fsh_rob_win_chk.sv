@@ -25,7 +25,16 @@ module fsh_rob_win_chk
     input logic  [        ROB_SLOTS-1:0] slot_admitted_q,
     input logic  [        ROB_SLOTS-1:0] slot_valid_q,
     input logic                          slot_insert,
-    input logic  [       ROB_SLOT_W-1:0] ins_ptr_q
+    input logic  [       ROB_SLOT_W-1:0] ins_ptr_q,
+    input logic                          adm_cand,
+    input logic                          adm_owns_slot,
+    input logic                          adm_acc_ok,
+    input logic                          adm_mult_ok,
+    input logic                          mean_drain,
+    input logic  [        ROB_SLOTS-1:0] head_held,
+    input fmt_e                          sel_fmt,
+    input logic  [            DIM_W-1:0] sel_dim,
+    input logic  [                  1:0] sel_reads
 );
 
   default clocking cb @(posedge clk);
@@ -75,6 +84,45 @@ module fsh_rob_win_chk
   assert property (slot_insert |-> !slot_valid_q[ins_ptr_q])
   else $error("fsh_rob_win_chk: bag inserted into a busy slot");
 
+  // Cover points
+  localparam int DIM_80 = 80 / DIM_STEP - 1;
+
+  logic [$clog2(NUM_ACC+1)-1:0] last_chunks_q;
+  logic adm_waits;
+
+  assign adm_waits = adm_cand && adm_owns_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_chunks_q <= '0;
+    end else if (adm_go && !adm_empty) begin
+      last_chunks_q <= adm_chunks;
+    end
+  end
+
+  c_win_wait_slot :
+  cover property (adm_cand && !adm_owns_slot);
+
+  c_win_wait_acc_d_change :
+  cover property (adm_waits && !adm_acc_ok && adm_chunks != last_chunks_q);
+
+  c_win_wait_mean_behind_wsum :
+  cover property (adm_waits && adm_acc_ok && !adm_mult_ok && adm_mode == MODE_MEAN);
+
+  c_win_wait_wsum_behind_mean :
+  cover property (adm_waits && adm_acc_ok && !adm_mult_ok && adm_mode == MODE_WSUM &&
+                  (acc_held & acc_mean_q) != '0);
+
+  c_win_wait_mult_drain :
+  cover property (adm_waits && adm_acc_ok && !adm_mult_ok && adm_mode == MODE_WSUM &&
+                  (acc_held & acc_mean_q) == '0 && mean_drain);
+
+  c_win_final_held :
+  cover property ((head_held & slot_valid_q & slot_admitted_q) != '0);
+
+  c_win_three_beats_bf16_d80 :
+  cover property (rel_go && sel_reads == 2'd3 && sel_fmt == FMT_BF16 && int'(sel_dim) == DIM_80);
+
 endmodule
 
 bind fsh_rob_win fsh_rob_win_chk u_fsh_rob_win_chk (
@@ -100,5 +148,14 @@ bind fsh_rob_win fsh_rob_win_chk u_fsh_rob_win_chk (
     .slot_admitted_q(slot_admitted_q),
     .slot_valid_q   (slot_valid_q),
     .slot_insert    (slot_insert),
-    .ins_ptr_q      (ins_ptr_q)
+    .ins_ptr_q      (ins_ptr_q),
+    .adm_cand       (adm_cand),
+    .adm_owns_slot  (adm_owns_slot),
+    .adm_acc_ok     (adm_acc_ok),
+    .adm_mult_ok    (adm_mult_ok),
+    .mean_drain     (mean_drain_q != '0),
+    .head_held      (head_held),
+    .sel_fmt        (sel_piece.fmt),
+    .sel_dim        (sel_piece.meta.dim),
+    .sel_reads      (sel_rd.reads)
 );

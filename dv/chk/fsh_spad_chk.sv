@@ -218,6 +218,34 @@ module fsh_spad_chk
   ))
   else $error("fsh_spad_chk: uncorrected count went down");
 
+  // Cover points
+  logic [JOB_W-1:0] start_job_q;
+  logic start_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q <= 1'b0;
+    end else if (spad_ia_start_valid) begin
+      start_seen_q <= 1'b1;
+      start_job_q  <= pool_spad_vec.meta.job;
+    end
+  end
+
+  c_spad_both_slots_busy :
+  cover property (wr_accept && started_q[!wr_slot]);
+
+  c_spad_gate_held_flat :
+  cover property (pool_spad_valid && !spad_pool_ready && !flat_spad_slot_free);
+
+  c_spad_gate_held_ia :
+  cover property (pool_spad_valid && !spad_pool_ready && flat_spad_slot_free && !ia_spad_start_ready);
+
+  c_spad_start_next_job :
+  cover property (spad_ia_start_valid && start_seen_q && pool_spad_vec.meta.job != start_job_q);
+
+  c_spad_ecc_ue :
+  cover property (spad_ia_rd_valid && spad_ia_rd_ue != '0);
+
 endmodule
 
 bind fsh_spad fsh_spad_chk #(
