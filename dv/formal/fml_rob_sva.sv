@@ -55,8 +55,8 @@ module fml_rob_sva
     owner   = '0;
     slot_in = BAGS;
     for (int slot = BAGS - 1; slot >= 0; slot--) begin
-      hit[slot] = bags_q[slot].valid && bags_q[slot].sample == rob_deq_piece.meta.sample &&
-          bags_q[slot].feature == rob_deq_piece.feature;
+      hit[slot] = bags_q[slot].valid && bags_q[slot].sample == rob_deq_piece.ctl.meta.sample &&
+          bags_q[slot].feature == rob_deq_piece.ctl.feature;
       free[slot] = !bags_q[slot].valid;
       if (free[slot]) slot_in = slot;
     end
@@ -115,24 +115,24 @@ module fml_rob_sva
 
   a_rob_bag :
   assert property (take |->
-      hit != '0 && (hit & (hit - 1'b1)) == '0 && rob_deq_piece.fmt == owner.fmt &&
-      rob_deq_piece.empty == (owner.rows == '0))
+      hit != '0 && (hit & (hit - 1'b1)) == '0 && rob_deq_piece.ctl.fmt == owner.fmt &&
+      rob_deq_piece.ctl.empty == (owner.rows == '0))
   else
     $error(
         "fml_rob_sva: piece of sample %0d feature %0d matches no open bag",
-        rob_deq_piece.meta.sample,
-        rob_deq_piece.feature
+        rob_deq_piece.ctl.meta.sample,
+        rob_deq_piece.ctl.feature
     );
 
   a_rob_row_order :
   assert property (take && owner.rows != '0 |->
-      rob_deq_piece.weight == owner.first_tag + TAG_W'(owner.next) &&
-      rob_deq_piece.first_row == (owner.next == '0) &&
-      rob_deq_piece.last_row == (owner.next + 8'd1 == owner.rows))
+      rob_deq_piece.ctl.weight == owner.first_tag + TAG_W'(owner.next) &&
+      rob_deq_piece.ctl.first_row == (owner.next == '0) &&
+      rob_deq_piece.ctl.last_row == (owner.next + 8'd1 == owner.rows))
   else
     $error(
         "fml_rob_sva: row %0d released, expected row %0d of the bag",
-        rob_deq_piece.weight,
+        rob_deq_piece.ctl.weight,
         owner.first_tag + TAG_W'(owner.next)
     );
 

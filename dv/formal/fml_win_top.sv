@@ -240,14 +240,14 @@ module fml_win_top
   // The selected piece as the checker sees a released one
   always_comb begin
     piece_seen = '0;
-    piece_seen.meta = sel_piece.meta;
-    piece_seen.feature = sel_piece.feature;
-    piece_seen.fmt = sel_piece.fmt;
-    piece_seen.empty = sel_piece.empty;
-    piece_seen.first_row = sel_piece.first_row;
-    piece_seen.last_row = sel_piece.last_row;
+    piece_seen.ctl.meta = sel_piece.meta;
+    piece_seen.ctl.feature = sel_piece.feature;
+    piece_seen.ctl.fmt = sel_piece.fmt;
+    piece_seen.ctl.empty = sel_piece.empty;
+    piece_seen.ctl.first_row = sel_piece.first_row;
+    piece_seen.ctl.last_row = sel_piece.last_row;
     piece_seen.last_piece = sel_piece.last_piece;
-    piece_seen.weight = sel_piece.weight;
+    piece_seen.ctl.weight = sel_piece.weight;
   end
 
   fml_rob_chk #(

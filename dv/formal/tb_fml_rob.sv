@@ -14,7 +14,7 @@ module tb_fml_rob;
 
   always #5 clk = ~clk;
 
-  // Free choices of the three harnesses
+  // Free choices of both harnesses
   logic any_bag;
   logic [1:0] any_rows;
   logic [2:0] any_fmt;
@@ -32,9 +32,6 @@ module tb_fml_rob;
   logic [P-1:0] any_beat;
   logic [P-1:0][$clog2(IDS)-1:0] any_beat_id;
   logic [P-1:0][1:0] any_rresp;
-  logic any_arrive;
-  logic [ROB_ENTRY_W-1:0] any_arrive_entry;
-  logic any_arrive_err;
 
   // Issuer and reorder buffer with the memory stand-in
   fml_rob_top #(
@@ -60,7 +57,7 @@ module tb_fml_rob;
       .any_rresp     (any_rresp)
   );
 
-  // The two proof harnesses with their own checkers
+  // ID proof harness with its own checker
   fml_id_top #(
       .NUM_RD_PORTS(P),
       .IDS_PER_PORT(IDS)
@@ -76,25 +73,6 @@ module tb_fml_rob;
       .any_beat      (any_beat),
       .any_beat_id   (any_beat_id),
       .any_rresp     (any_rresp)
-  );
-
-  fml_win_top u_win (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .any_bag         (any_bag),
-      .any_rows        (any_rows),
-      .any_fmt         (any_fmt),
-      .any_mode        (any_mode),
-      .any_bag_poison  (any_bag_poison),
-      .any_row         (any_row),
-      .any_row_gran    (any_row_addr[5:4]),
-      .any_row_poison  (any_row_poison),
-      .any_arrive      (any_arrive),
-      .any_arrive_entry(any_arrive_entry),
-      .any_arrive_err  (any_arrive_err),
-      .any_pipe_en     (any_pipe_en),
-      .any_grant       (any_grant),
-      .any_write       (any_write)
   );
 
   // Concurrent forms on the issuer and reorder buffer chain
@@ -136,9 +114,9 @@ module tb_fml_rob;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_rob.rob_deq_valid && u_rob.pool_pipe_en && !u_rob.rob_deq_piece.empty) rows++;
-      if (u_rob.rob_deq_valid && u_rob.pool_pipe_en && !u_rob.rob_deq_piece.empty &&
-          !u_rob.rob_deq_piece.first_row) begin
+      if (u_rob.rob_deq_valid && u_rob.pool_pipe_en && !u_rob.rob_deq_piece.ctl.empty) rows++;
+      if (u_rob.rob_deq_valid && u_rob.pool_pipe_en && !u_rob.rob_deq_piece.ctl.empty &&
+          !u_rob.rob_deq_piece.ctl.first_row) begin
         second_rows++;
       end
       if (u_rob.u_issue.id_credit_q[0] == '0) id_waits++;
@@ -147,7 +125,7 @@ module tb_fml_rob;
   end
 
   int rates[3] = '{100, 50, 10};
-  int arrive_rate;
+  int beat_rate;
 
   initial begin
     $display("fml_rob: %0d cycles", CYCLES);
@@ -155,7 +133,7 @@ module tb_fml_rob;
     rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle % PHASE_CYCLES == 0) begin
-        arrive_rate = rates[$urandom_range(2)];
+        beat_rate = rates[$urandom_range(2)];
         if (cycle % (10 * PHASE_CYCLES) == 0) begin
           $display("fml_rob: cycle %0d, %0d rows released", cycle, rows);
         end
@@ -174,12 +152,9 @@ module tb_fml_rob;
       any_write = $urandom_range(1);
       any_entry_free = $urandom_range(3) == 0;
       any_arready = P'($urandom);
-      any_beat = P'($urandom);
+      for (int port = 0; port < P; port++) any_beat[port] = $urandom_range(99) < beat_rate;
       for (int port = 0; port < P; port++) any_beat_id[port] = $clog2(IDS)'($urandom);
       any_rresp = $urandom_range(15) == 0 ? (2 * P)'($urandom) : '0;
-      any_arrive = $urandom_range(99) < arrive_rate;
-      any_arrive_entry = u_win.entry_next_q - ROB_ENTRY_W'($urandom_range(16));
-      any_arrive_err = $urandom_range(15) == 0;
       @(negedge clk);
     end
     $display(
