@@ -6,7 +6,9 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-VLT_FLAGS := --binary --timing --assert -j 0 -O2 \
+# Verilator build threads for each testbench
+VLT_JOBS  ?= 2
+VLT_FLAGS := --binary --timing --assert -j $(VLT_JOBS) -O2 \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
 VLT_RUN   := +verilator+rand+reset+2
@@ -19,16 +21,26 @@ all: lint test elab
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 -include model/model.mk
 include dv/formal/formal.mk
+-include dv/cov/cov.mk
+-include syn/syn.mk
+-include syn/pnr.mk
 
 # Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal
 KNOWN_FAIL :=
 
 TEST_JOBS ?= 4
 
+# Start the groups that repeat test-top's tb_top builds only after it, so that with
+# a compiler cache (OBJCACHE=ccache) their builds come from the cache
+TEST_EARLY := top cmd idx rob
+TEST_LATE  := top-directed measure
+TEST_ORDER  = $(filter $(TEST_EARLY),$(TESTS)) $(filter $(TEST_LATE),$(TESTS)) \
+              $(filter-out $(TEST_EARLY) $(TEST_LATE),$(TESTS))
+
 test:
 	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/*.result
 	@echo "test: running $(words $(TESTS)) test groups, $(TEST_JOBS) at a time"
-	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  'if $(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1; \
 	   then echo pass > $(BUILD)/logs/{}.result; echo "test-{}: PASS"; \
 	   else echo fail > $(BUILD)/logs/{}.result; echo "test-{}: FAIL"; fi'
@@ -46,10 +58,11 @@ test:
 	if [ -n "$$failed" ]; then echo "test: FAILED:$$failed"; exit 1; fi; \
 	echo "test: all test groups passed"
 
-# Shipped builds: the default and the small test build
+# Tested builds: the default, the small build and the mid build between them
 BUILD_default :=
 BUILD_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
-LINT_BUILDS   := default small
+BUILD_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GD_MAX=128 -GF_MAX=40
+LINT_BUILDS   := default small mid
 RTL_FILES     := $(shell cat rtl/fsh.f)
 
 lint: $(addprefix lint-,$(LINT_BUILDS))
@@ -67,10 +80,11 @@ elab: $(RTL_FILES) syn/elab.ys
 	@echo "elab: PASS"
 
 # Mutants join as each unit's own tests pass; the table names the test per row
-MUTANT_TESTS := cmd idx rob pool spad ia flat ow
+MUTANT_TESTS := cmd idx rob pool spad ia flat ow top-case
+MUTANT_JOBS  ?= 2
 
 mutants:
-	@PYTHON=$(PYTHON) BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_TESTS)
+	@PYTHON=$(PYTHON) BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_TESTS)
 
 clean:
 	rm -rf $(BUILD)

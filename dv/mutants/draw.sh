@@ -10,6 +10,7 @@ cd "$(dirname "$0")/../.."
 count=${1:?count}
 seed=${2:-1}
 table=dv/mutants/table.tsv
+removed=dv/mutants/removed.tsv
 units="cmd idx issue rob deq pool spad ia flat ow"
 
 # Fixed operator list: pattern@replacement, tried in this order
@@ -32,9 +33,13 @@ operators=(
 
 control_re='valid|ready|state|count|ptr|free|last|first|full|empty|grant|credit|busy|stall|_en|done|start'
 
-[ -f "$table" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next_id=$(($(wc -l < "$table")))
+[ -f "$table" ] || printf '# Deliberate test bugs, each applied to a copy of the RTL and never to the product\nid\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
 
+# Number new rows past every id used so far, removed rows included, so no id is reused
+next_id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n }
+  END { print max + 1 }' "$table" $([ -f "$removed" ] && echo "$removed"))
+
+rows_before=$(grep -c '^m' "$table")
 candidates=$(mktemp)
 for unit in $units; do
   for file in rtl/fsh_"$unit".sv rtl/fsh_"$unit"_*.sv; do
@@ -46,6 +51,11 @@ for unit in $units; do
       while IFS= read -r hit; do
         line=${hit%%:*}
         text=${hit#*:}
+        # Skip a line already in the table and a line whose text is not unique in its file,
+        # because the run finds a moved row again by its text
+        awk -F'\t' -v f="$file" -v t="$text" '$2 == f && $5 == t { found = 1 } END { exit !found }' \
+          "$table" && continue
+        [ "$(grep -c -x -F -- "$text" "$file")" = 1 ] || continue
         if grep -q -E "$control_re" <<<"$text"; then kind=control; else kind=data; fi
         printf '%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$kind"
       done || true
@@ -61,18 +71,37 @@ unit_test() {
   esac
 }
 
-pick() {
-  local unit=$1 kind=$2 n=$3
-  awk -F'\t' -v u="$unit" -v k="$kind" '$1 == u && $4 == k' "$candidates" |
-    shuf --random-source=<(yes "$seed-$unit-$kind") -n "$n"
+# Turn a seed string into a byte stream for shuf. Text repeated by yes gives shuf too
+# little variation, so different seeds would mostly draw the same lines.
+seeded() {
+  openssl enc -aes-256-ctr -pass pass:"$1" -nosalt < /dev/zero 2> /dev/null
 }
 
-# Spread the draw evenly over the units, alternating the control share
+pick() {
+  local unit=$1 kind=$2 n=$3
+  [ "$n" -gt 0 ] || return 0
+  awk -F'\t' -v u="$unit" -v k="$kind" '$1 == u && $4 == k' "$candidates" |
+    shuf --random-source=<(seeded "$seed-$unit-$kind") -n "$n"
+}
+
+# Spread the draw evenly over the units, alternating the control share. The rows
+# left over when the count is not a multiple of ten go to units chosen by the seed.
 per_unit=$((count / 10))
+extra_units=" $(printf '%s\n' $units | shuf --random-source=<(seeded "$seed-units") -n $((count % 10)) | xargs) "
 index=0
 for unit in $units; do
-  control=$(((per_unit + 1 - index % 2) / 2))
-  { pick "$unit" control "$control"; pick "$unit" data $((per_unit - control)); }
+  rows=$per_unit
+  [[ "$extra_units" == *" $unit "* ]] && rows=$((rows + 1))
+  control=$(((rows + 1 - index % 2) / 2))
+  picked=$({ pick "$unit" control "$control"; pick "$unit" data $((rows - control)); })
+
+  # Fill up from the other kind when one kind has too few lines left
+  short=$((rows - $(grep -c . <<<"$picked" || true)))
+  if [ "$short" -gt 0 ]; then
+    picked+=$'\n'$(grep -v -x -F -f <(echo "$picked") "$candidates" |
+      awk -F'\t' -v u="$unit" '$1 == u' | shuf --random-source=<(seeded "$seed-$unit-fill") -n "$short")
+  fi
+  grep . <<<"$picked" || true
   index=$((index + 1))
 done | while IFS=$'\t' read -r unit file line kind; do
   text=$(sed -n "${line}p" "$file")
@@ -89,4 +118,6 @@ done | while IFS=$'\t' read -r unit file line kind; do
   done
 done
 rm -f "$candidates"
-echo "draw: table has $(($(wc -l < "$table") - 1)) rows"
+added=$(($(grep -c '^m' "$table") - rows_before))
+echo "draw: added $added of $count rows, table has $(grep -c '^m' "$table") rows"
+[ "$added" -eq "$count" ] || { echo "draw: too few candidate lines left"; exit 1; }

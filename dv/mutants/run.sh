@@ -1,18 +1,75 @@
 #!/usr/bin/env bash
 # Run the mutant table against the tests that must catch each row
 #
-# Usage: dv/mutants/run.sh TEST...   (test names without the test- prefix)
+# Usage: dv/mutants/run.sh TEST...   (test groups without the test- prefix; a row
+# whose test is test-top-case/BUILD/CASE belongs to the group top-case)
+# MUTANT_IDS, when set, limits the run to the listed rows.
 # These are deliberate test bugs. Each one is applied to a copy of the
 # sources in the build folder and never to the product.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
-build=${BUILD:-build}/mutants
-jobs=${MUTANT_JOBS:-4}
+removed=dv/mutants/removed.tsv
+survivors=dv/mutants/survivors.tsv
+build_dir=${BUILD:-build}
+build=$build_dir/mutants
+jobs=${MUTANT_JOBS:-2}
 mkdir -p "$build"
+
+# Compile through ccache where it is installed. Rows of one unit differ in one line,
+# so most of their testbench objects are the same and come from the cache.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+fi
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build_dir/ccache}
+echo "mutants: compiler cache ${OBJCACHE:-off}"
+
 [ -f "$table" ] || { echo "mutants: table missing"; exit 1; }
+[ -f "$survivors" ] || { echo "mutants: survivor list missing"; exit 1; }
 [ "$#" -gt 0 ] || { echo "mutants: no tests given"; exit 1; }
+
+# Find every row's line again, because the RTL moves under the table. A row whose
+# text left its line but occurs exactly once in the same file is moved to it. A row
+# whose text is gone or ambiguous leaves the table for the removed list with its reason.
+relocate() {
+  local id file line kind old new test count found reason
+  local kept moved=0
+  kept=$(mktemp)
+  while IFS= read -r row; do
+    IFS=$'\t' read -r id file line kind old new test <<<"$row"
+    if [ "$id" = id ] || [[ "$row" == "#"* ]] || [ "$(sed -n "${line}p" "$file" 2>/dev/null)" = "$old" ]; then
+      printf '%s\n' "$row" >> "$kept"
+      continue
+    fi
+    count=0
+    [ -f "$file" ] && count=$(grep -c -x -F -- "$old" "$file")
+    if [ "$count" = 1 ]; then
+      found=$(grep -n -x -F -- "$old" "$file" | cut -d: -f1)
+      echo "mutants: $id moved from $file:$line to $file:$found"
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$found" "$kind" "$old" "$new" "$test" >> "$kept"
+      moved=$((moved + 1))
+      continue
+    fi
+    if [ ! -f "$file" ]; then
+      reason="The file $file was removed."
+    elif [ "$count" = 0 ]; then
+      reason="The line was changed or deleted, so its text no longer occurs in $file."
+    else
+      reason="The text now occurs $count times in $file, so the row cannot be placed."
+    fi
+    echo "mutants: $id gone from $file:$line. $reason"
+    [ -f "$removed" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\treason\n' > "$removed"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$kind" "$old" "$new" "$test" \
+      "$reason" >> "$removed"
+    gone=$((gone + 1))
+  done < "$table"
+  if [ "$moved" -gt 0 ] || [ "$gone" -gt 0 ]; then
+    cat "$kept" > "$table"
+    echo "mutants: $moved rows moved and $gone rows gone, $table updated"
+  fi
+  rm -f "$kept"
+}
 
 # Apply one row to a fresh copy and run its test
 run_row() {
@@ -20,10 +77,10 @@ run_row() {
   local copy="$build/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  tar --exclude=./.git --exclude='./build*' --exclude="./$build_dir" -cf - . | tar -C "$copy" -xf -
 
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "mutants: $id line $file:$line has changed" > "$build/$id.result"
+    echo "mutants: $id line $file:$line has changed during the run" > "$build/$id.result"
     return
   fi
   python3 - "$copy/$file" "$line" "$new" <<'PY'
@@ -38,43 +95,68 @@ PY
     echo "mutants: $id does not build" > "$build/$id.result"
     return
   fi
+
   # A wall-clock time-out is no kill, so it is reported as a row that could not run
+  local start=$SECONDS
   timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" --no-print-directory "$test" BUILD=build \
     PYTHON="${PYTHON:-python3}" > "$copy/run.log" 2>&1
-  case $? in
-    0) echo "mutants: $id ($kind) $file:$line SURVIVED $test" > "$build/$id.result" ;;
+  local rc=$? took=$((SECONDS - start))
+
+  # A testbench that does not compile is no kill either
+  if [ "$rc" != 0 ] && [ "$rc" != 124 ] && grep -q -E '^FAIL [a-z_-]+: (.* )?build|build failed' "$copy/run.log"; then
+    rc=build
+  fi
+  case $rc in
+    0) echo "mutants: $id ($kind) $file:$line SURVIVED $test (${took} s)" > "$build/$id.result" ;;
     124) echo "mutants: $id timed out in $test" > "$build/$id.result" ;;
-    *) echo "mutants: $id ($kind) $file:$line killed by $test" > "$build/$id.result" ;;
+    build) echo "mutants: $id does not build in $test" > "$build/$id.result" ;;
+    *) echo "mutants: $id ($kind) $file:$line killed by $test (${took} s)" > "$build/$id.result" ;;
   esac
+
+  # Keep the log and drop the copy, whose testbench builds take most of the disk
+  mv "$copy/run.log" "$build/$id.log"
+  rm -rf "$copy"
 }
+
+echo "mutants: checking the table lines against the RTL"
+gone=0
+relocate
 
 rm -f "$build"/*.result
 ids=()
 while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = id ] && continue
-  case " $* " in *" ${test#test-} "*) ;; *) continue ;; esac
+  group=${test#test-}
+  case " $* " in *" ${group%%/*} "*) ;; *) continue ;; esac
+  if [ -n "${MUTANT_IDS:-}" ]; then
+    case " $MUTANT_IDS " in *" $id "*) ;; *) continue ;; esac
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "mutants: $id $file:$line against $test"
   run_row "$id" "$file" "$line" "$kind" "$old" "$new" "$test" &
   ids+=("$id")
-done < "$table"
+done < <(
+  # Take one row of each test in turn, so that the first build of a unit is in the
+  # compiler cache before the next row of that unit starts
+  awk -F'\t' '$1 ~ /^m[0-9]+$/ { print ++seen[$7] "\t" NR "\t" $0 }' "$table" |
+    sort -t$'\t' -k1,1n -k2,2n | cut -f3-
+)
 wait
 
-# Survivors listed in survivors.tsv are waived or open known issues
+# Survivors listed in survivors.tsv are waived, proved equivalent or open known issues
 ran=0
 survived=0
 listed=0
 broken=0
 for id in "${ids[@]}"; do
   result=$(cat "$build/$id.result" 2>/dev/null || echo "mutants: $id gave no result")
-  state=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/survivors.tsv)
+  state=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$survivors")
   case $result in
     *killed*) ran=$((ran + 1)) ;;
     *SURVIVED*)
       ran=$((ran + 1))
       if [ -n "$state" ]; then
         listed=$((listed + 1))
-        result="$result ($state in dv/mutants/survivors.tsv)"
+        result="$result ($state in $survivors)"
       else
         survived=$((survived + 1))
       fi
@@ -84,5 +166,5 @@ for id in "${ids[@]}"; do
   echo "$result"
 done
 
-echo "mutants: ${#ids[@]} rows, $ran run, $survived unlisted survivors, $listed listed survivors, $broken could not run"
+echo "mutants: ${#ids[@]} rows, $ran run, $survived unlisted survivors, $listed listed survivors, $broken could not run, $gone gone from the table"
 [ "${#ids[@]}" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
