@@ -39,8 +39,7 @@ module fsh_pool
 
   // Accumulators
 
-  // Packed, so synthesis keeps the accumulators in flops
-  lanes_t [NUM_ACC-1:0] acc_q;
+  lanes_t acc_q[NUM_ACC];
   logic [NUM_ACC-1:0] acc_poison_q;
   logic [NUM_ACC-1:0] acc_half_q;
   err_e acc_err_q[NUM_ACC];
@@ -54,7 +53,7 @@ module fsh_pool
   lanes_t mul_a;
   logic [31:0] mul_b;
   lanes_t product;
-  lanes_t [FP_MUL_STAGES-1:0] plain_q;
+  lanes_t plain_q[FP_MUL_STAGES];
 
   assign in_data = deq_pool_piece.data;
 
