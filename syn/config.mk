@@ -18,7 +18,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# RAM macros, absent until the wrappers map to them
+# RAM macros
 -include $(FSH_ROOT)/syn/macros.mk
 
 # Corners, timed at the slow one
