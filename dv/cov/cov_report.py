@@ -26,6 +26,9 @@ UNITS = [
     ("pkg", r"fsh_.*pkg"),
 ]
 
+# Verilator puts no points into package functions, so the packages may have none
+OPTIONAL_UNITS = {"pkg"}
+
 LINE_KINDS = {"block"}
 BRANCH_KINDS = {"if", "elsif", "else", "case"}
 HEADER = "# SystemC::Coverage-3"
@@ -87,16 +90,20 @@ def read_exclusions(path, rtl_dir):
         if not line.strip() or line.startswith("#"):
             continue
         columns = line.split("\t")
-        if len(columns) != 3 or not columns[2].strip():
-            raise ReportError(f"{path}:{number}: expected file, lines and reason")
-        name, span, reason = columns
-        if not (rtl_dir / name).is_file():
+        if len(columns) != 4 or not all(column.strip() for column in columns):
+            raise ReportError(f"{path}:{number}: expected file, lines, text and reason")
+        name, span, text, reason = columns
+        source = rtl_dir / name
+        if not source.is_file():
             raise ReportError(f"{path}:{number}: no RTL file {name}")
         match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line range {span!r}")
         first = int(match.group(1))
         last = int(match.group(2) or first)
+        source_lines = source.read_text(encoding="utf-8").splitlines()
+        if last < first or last > len(source_lines) or text not in source_lines[first - 1]:
+            raise ReportError(f"{path}:{number}: {name} line {first} no longer reads {text!r}")
         exclusions.append({"file": name, "first": first, "last": last, "reason": reason,
                            "where": f"{path.name}:{number}", "used": 0})
     return exclusions
@@ -233,7 +240,7 @@ def report(args):
 
     # Print the figures per unit and in total
     for unit, _ in UNITS:
-        if unit not in totals:
+        if unit not in totals and unit not in OPTIONAL_UNITS:
             failures.append(f"no coverage points of unit {unit}")
     lines = [f"{'unit':8} {'lines':>16} {'branches':>16}"]
     grand = {"line": [0, 0], "branch": [0, 0]}
