@@ -261,7 +261,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run seeded random and directed jobs and score them job by job")
     parser.add_argument("--dir", required=True, help="regression build folder, holding one folder per build")
     parser.add_argument("--builds", nargs="+", required=True)
-    parser.add_argument("--seeds", default="1-60", help="random seeds, as a list or ranges such as 1-50")
+    parser.add_argument("--seeds", default="1-160", help="random seeds, as a list or ranges such as 1-50")
     parser.add_argument("--case", action="append", default=[], metavar="BUILD/NAME", help="directed case on a build")
     parser.add_argument("--case-jobs", type=int, default=6, help="jobs in a random case")
     parser.add_argument("--budget", type=int, default=12000, help="row beats gathered in a random case")
