@@ -6,8 +6,8 @@ This list holds every failing test, missed or unmeasured target, feature
 not yet built and weakness found so far, one line each with its reason. A
 release has none of the data-corruption or hang entries.
 
-Targets and sign-off
-====================
+Timing and sign-off
+===================
 
 .. list-table::
    :header-rows: 1
@@ -15,21 +15,58 @@ Targets and sign-off
 
    * - Item
      - Reason
-   * - ``make synth`` and ``make pnr`` do not exist yet
-     - The full-size design has not been synthesized or timed. Every
-       pipeline depth was set by estimate. Only the floating-point
-       primitives were synthesized and placed alone (at least 1.0 ns of
-       slack at the slow corner, without clock tree or routing).
-   * - RAM wrappers have no ASAP7 macro mapping
-     - ``fsh_ram_sp`` and ``fsh_ram_1r1w`` contain behavioural models only.
-       Defining ``FSH_ASAP7_MACROS`` stops elaboration with an error.
-   * - ``make coverage`` does not exist yet
-     - Line, branch and cover-point coverage are not measured.
+   * - ``fsh_spad`` misses setup by 362 ps at the slow corner before
+       placement (48 endpoints, ``make synth-fsh_spad``)
+     - The registered write address drives the address pins of 48
+       ``fakeram7_256x32`` macros (16 banks of three) through one
+       unbuffered gate. A registered address per slot or per bank group
+       would remove the fanout. Not yet fixed in the RTL.
+   * - ``fsh_pool`` does not synthesize, so ``make synth`` fails
+     - Its accumulators and plain-term delay line are arrays of 2,048-bit
+       words read at a variable index. Yosys infers them as memories over
+       the flow's 4,096-bit limit, and as packed arrays its check pass does
+       not finish. Per-entry registers with a one-hot write enable and an
+       AND-OR read would avoid both.
+   * - The top level is not timed as one netlist
+     - Unit netlists were linked by hand with an empty ``fsh_pool``, and
+       the worst path across units was +784.7 ps. Every path through the
+       pooling unit, including the common enable ``pool_pipe_en`` back to
+       the dequantizer and the release register, is not timed.
+   * - Post-synthesis timing leaves out wires, clock skew, hold, the fast
+       corner and the reset
+     - Timing is taken before placement with an ideal clock and
+       unbuffered high-fanout nets. Setup from ``rst_n`` and from the reset
+       synchronizer and recovery on every asynchronous pin are cut. The
+       reset also feeds data logic in ``fsh_cmd`` and ``fsh_ow`` with a
+       fanout of about 4,300, which must be timed after placement. The
+       fakeram libraries have one corner.
+   * - ``fsh_deq`` and ``fsh_ia`` are timed from part netlists
+     - Their FP32 multipliers, adders and PEs are synthesized alone and
+       linked, so no logic is optimized or buffered across a part boundary
+       (``scale_s1`` in ``fsh_deq`` drives 577 loads).
+   * - ``fsh_deq`` has 492,000 cells
+     - Each of its 64 lanes has a full FP32 multiplier for the INT8 and
+       INT4 scale, although the quantized value has at most eight
+       significant bits. Area only, timing passes.
+   * - ``make pnr`` is not complete
+     - Layout runs unit by unit at reduced sizes. No run has passed all of
+       its checks yet, and the pooling unit and dequantizer take no size
+       parameter, so only their arithmetic parts are planned for layout.
+       The netlist checks (``dv/gate/``) ran only for ``fsh_ow``.
+   * - ``make coverage`` has not been run over every test group, and CI
+       does not run it
+     - Line and branch figures exist only for ``fsh_cmd`` and the
+       primitives (99.8% and 99.1%). The cover points of the test plan are
+       written but not yet all run.
    * - The release-order proof is bounded
      - ``make formal`` proves in-order single release from the release window
        only to 18 cycles, at reduced table sizes, without the issuer, read
        ports and data store. The other four properties are proved by
        induction at a 2 by 2 array, D = 16 and F up to 6.
+   * - The CI run on two cores is estimated, not measured
+     - The CPU time of the stages that were measured adds up to about 180
+       minutes, about 90 minutes on two cores. ``.ci/run`` prints the
+       measured figure at its end.
 
 Tests
 =====
@@ -40,10 +77,28 @@ Tests
 
    * - Item
      - Reason
-   * - ECC errors are not in the reference model
-     - Which codeword is written next depends on pooling completion order,
-       which the specification leaves free, so top-level tests do not
-       inject scratchpad errors. The scratchpad unit test covers them.
+   * - The end stamp of a job rejected between a long and a short job can
+       follow the next job's end stamp (mid build, seed 79, job 5 of
+       ``make regress``)
+     - The rejected job ends when its end passes the write-response queue,
+       one cycle after the next job's last write response. The
+       specification bounds that end stamp but does not say whether end
+       stamps stay in ring order, and the testbench requires it. The
+       specification must decide. ``make regress`` reports the miss.
+   * - The start stamp is checked to the cycle only in ``cycle_stamps`` and
+       ``test-cmd``
+     - Other top-level runs accept a start stamp up to 32 cycles before
+       the descriptor's address handshake.
+   * - The end stamp of a job without writes is checked against its bounds
+     - The specification gives only a range for it.
+   * - Top-level ECC injection is aimed by memory timing
+     - The case ``ecc_inject`` holds back every other bag's rows for 2,000
+       cycles so that the aimed vector is written first. The specification
+       gives no upper bound on when a ready chunk is written.
+   * - Random jobs leave some features to directed cases
+     - ECC injection, stray responses, ring wrap, ``STOP`` and a full
+       completion queue are tested only by directed cases, and every build
+       has 64 IDs a port.
    * - No top-level case for INT8 rows at D = 16 completing on both ports in
        one cycle
      - The reorder buffer test covers it (237 such cycles).
@@ -53,9 +108,10 @@ Tests
 Mutants
 =======
 
-``make mutants`` runs 29 rows of ``dv/mutants/table.tsv``. One row of the
-first draw was removed because it does not build. Five rows survive their
-test and are listed in ``dv/mutants/survivors.tsv``, two of them waived:
+``make mutants`` runs the 30 rows of ``dv/mutants/table.tsv``. One row of
+the first draw was removed because it does not build
+(``dv/mutants/removed.tsv``). Four rows survive their test and are listed in
+``dv/mutants/survivors.tsv``:
 
 .. list-table::
    :header-rows: 1
@@ -64,20 +120,14 @@ test and are listed in ``dv/mutants/survivors.tsv``, two of them waived:
    * - Row
      - State
      - Reason
-   * - m7
-     - open
-     - The reorder buffer takes one ID-table write of random content in the
-       first cycle after reset when the issuer's write-valid flop resets to
-       one. A test that sends a stray R beat on every ID right after reset
-       would catch it and is not written yet.
    * - m24
-     - open
-     - Believed equivalent for every tested build (it only sizes a port
-       whose width comes out the same). Not yet proved with eqy or mcy.
+     - equivalent
+     - Proved by ``make mutants-equiv`` for the parameters of every tested
+       build.
    * - m28
-     - open
-     - Believed equivalent (an extra load of a register that is read only
-       with its valid pulse). Not yet proved with eqy or mcy.
+     - equivalent
+     - Proved by ``make mutants-equiv``. The proof compares the free slot
+       only in cycles of its free pulse, when the flatten unit reads it.
    * - m9
      - waived
      - The order of the first tie after reset on port 0 is free in the
@@ -95,6 +145,18 @@ Performance and design weaknesses
 
    * - Item
      - Reason
+   * - The 1R1W RAM wrapper delays every write into its macros by one cycle
+     - About 6,500 flops of the default build hold the delayed write so
+       that a read of the word being written returns the old data, as the
+       flop model does. The macro's behaviour when both ports meet is not
+       specified.
+   * - The RAM wrappers have no reset
+     - Their write-valid and read-valid flops are not reset. A write of
+       random content can land at the first clock edge, in an array whose
+       contents are undefined before the first write anyway.
+   * - The mid build's scratchpad RAMs map poorly
+     - Its 144 by 80 arrays map to five ``fakeram7_256x32`` macros each and
+       leave 72% of the bits unused.
    * - INT64 indices with short bags over many tables give about 0.6 row
        requests a cycle
      - Almost every bag needs a new index beat, and 16 index tags allow
@@ -114,3 +176,6 @@ Performance and design weaknesses
      - The reorder buffer counts up to seven per ID. The requesters stay
        below that (a table array needs at most five), and a checker
        assertion fires above it.
+   * - ``rob_piece_t`` repeats the fields of the piece control
+     - ``fsh_rob`` copies them field by field into the release token
+       instead of nesting ``pctl_t``.

@@ -21,6 +21,7 @@ From           To             Signals                         Type       Ready
 fsh_cmd        fsh_issue      ``cmd_issue_creq``              creq_t     yes
 fsh_idx        fsh_issue      ``idx_issue_creq[3]``           creq_t     yes
 fsh_rob        fsh_cmd, idx   ``rob_ctl_resp``                cresp_t    no
+fsh_issue      fsh_cmd        ``issue_cmd_ar_*``              tag        no
 fsh_cmd        fsh_idx        ``cmd_idx_job``                 job_t      yes
 fsh_cmd        fsh_idx        ``cmd_idx_table_*``             table_t    RAM write
 fsh_idx        fsh_cmd        ``idx_cmd_half_free[1:0]``      level      -
@@ -81,7 +82,11 @@ when it has space for all its beats, so control responses have no ready. The
 reorder buffer passes every R beat with ``ARID[6]`` set to ``rob_ctl_resp``,
 and each requester takes the beats with its own requester code. Beats of
 different tags can interleave. Several bursts with the same tag can be
-outstanding, and their beats return in issue order.
+outstanding, and their beats return in issue order. The issuer reports every
+command-processor read to the command processor (``issue_cmd_ar_valid`` and
+the tag) in the cycle after its address is accepted on port 0, and the command
+processor takes the start stamp of a job from the descriptor read's report,
+less one cycle.
 
 Index fetch
 ===========

@@ -37,6 +37,10 @@ ID of the port. The credit taken at reservation guarantees that one exists.
 On port 0 the address register is shared round robin between row bursts and
 control reads, and the four control requesters are served round robin among
 themselves, so neither kind can starve the other.
+In the cycle after an address of the command processor is accepted on
+port 0, the issuer raises ``issue_cmd_ar_valid`` with the read's tag on
+``issue_cmd_ar_tag``, and the command processor takes its start stamps from
+it.
 
 Messages between issuer and reorder buffer
 ==========================================

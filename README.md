@@ -21,79 +21,124 @@ it.
 
 The specification is `doc/interface.rst`. The unit interfaces and rules are
 in `doc/microarchitecture.rst`, and each unit has its own page in
-`doc/units/`. Software sees the block through `sw/fsh_regs.h`.
+`doc/units/`. The test plan is `doc/verification.rst`. Software sees the
+block through `sw/fsh_regs.h`.
 
 ## Status
 
-All ten units are built in their planned microarchitecture and wired in
-`fsh_top`. Jobs run end to end: the top-level test runs one FP32 sum job at
-F = 2 and seeded random sum jobs (FP32, FP16 and BF16 tables, D from 16 to
-D_MAX, F from 2 to F_MAX, bags of 0 to 64 rows, both output formats, both
-dense placements, random backpressure on every port) on the default build
-and on the small build (8 by 8 array, one read port, D_MAX 64, F_MAX 16),
-and compares every output byte and completion entry with the reference
-model bit for bit.
+All ten units are built and wired in `fsh_top`. Jobs run end to end on three
+tested builds, and every output byte and completion entry is compared with
+the reference model bit for bit:
+
+| Build | Parameters | Role |
+|---|---|---|
+| default | 2 read ports, 16 by 16 array, D_MAX 256, F_MAX 64 | shipped |
+| small | 1 read port, 8 by 8 array, D_MAX 64, F_MAX 16 | shipped |
+| mid | 2 read ports, 8 by 8 array, D_MAX 128, F_MAX 40 | tested only |
+
+The RAM wrappers map every array over 4,096 bits to ASAP7 macros
+(`fakeram7_256x32` and `fakeregfile_128x64`) when `FSH_ASAP7_MACROS` is
+defined, which synthesis and layout do. Simulation uses the behavioural
+arrays, and `test-top-macros` runs the top level on the macro models.
+
+The design is not released. Timing closure, coverage, the release-order
+proof and layout are still open, and `doc/known_issues.rst` lists every open
+item, failing check and missed target.
 
 | Feature | State |
 |---|---|
-| Descriptor ring, doorbell, completion queue, interrupt, cycle stamps | built, unit test and top-level test |
-| INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test |
+| Descriptor ring, doorbell, completion queue, interrupt, cycle stamps | built, unit test and top-level test, stamps checked to the cycle (`cycle_stamps`) |
+| INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
-| FP32, FP16, BF16 tables | built, unit test and top-level test |
-| INT8 and INT4 tables, weighted sum and mean | built, unit test and top-level directed cases |
+| FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
-| Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level test |
-| Interaction array with the fixed latency formula | built, unit test at every F for N = 16, 8, 2; top-level latency monitor (`make test-top TOP_IA_LATENCY=1`) |
+| Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
+| Interaction array with the fixed latency formula | built, unit test at every F for N = 16, 8, 2; latency checked on every top-level sample |
 | Flatten, output buffer, FP32 and BF16 output, output writer | built, unit test and top-level test |
-| Error reporting (descriptor, offset, index, read, write) | built, unit tests and top-level directed cases |
-| ECC error reporting | built, scratchpad unit test only |
+| Error reporting (descriptor, offset, index, read, write, ECC, stray responses) | built, unit tests, top-level directed cases and random jobs |
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on both builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`) |
+| Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`) |
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | every job of `test-top` and `test-top-directed` matches the model bit for bit | `make test-top`, `make test-top-directed` |
+| Bit-exact results | at least 99% of jobs | 100% of the jobs of seeds 1 to 60 and the directed cases: default 511 of 511, small 454 of 454, mid 400 of 400. Seeds 61 to 160 (mid 61 to 85) gave 1,349 of 1,350 (one stamp-order miss, see the known issues) | `make regress` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
 
 K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
 gather and overlap runs use BF16 rows, a memory latency of 190 to 210 cycles,
-random out-of-order return and 10% ready stalls. The design has not been
-synthesized yet, so no clock figure is claimed.
+random out-of-order return and 10% ready stalls.
 
-Open items, failing tests and missed targets are listed in
-`doc/known_issues.rst`.
+### Synthesis
+
+`make synth` runs the stock OpenROAD flow's synthesis (Yosys with the slang
+frontend, `-noabc`, ASAP7) on each unit of the default build at full size
+and times it with OpenSTA at the slow corner against one 2,500 ps clock
+(`syn/config.mk`, `syn/constraints.sdc`). Ports get 500 ps of external delay.
+The timing is taken before placement, with an ideal clock, no wire
+parasitics and high-fanout nets not yet buffered, and the reset is not timed.
+The interaction array and the dequantizer are too large to synthesize flat
+here, so their arithmetic parts are synthesized alone and linked as
+netlists.
+
+| Unit | Cells | Macros | Worst setup slack (ps) |
+|---|---|---|---|
+| `fsh_cmd` | 34,708 | 0 | 1412.0 |
+| `fsh_idx` | 93,007 | 36 | 579.7 |
+| `fsh_issue` | 8,226 | 0 | 1463.4 |
+| `fsh_rob` | 118,510 | 74 | 406.3 |
+| `fsh_deq` (from parts) | 492,422 | 0 | 526.3 |
+| `fsh_pool` | not synthesized | | |
+| `fsh_spad` | 57,319 | 96 | -362.3 (48 endpoints) |
+| `fsh_ia` (from parts) | 991,329 | 0 | 1310.0 |
+| `fsh_flat` | 24,082 | 32 | 1256.3 |
+| `fsh_ow` | 32,852 | 0 | 1400.0 |
+
+Each row was measured with `make synth-<unit>`. The `fsh_cmd` and `fsh_issue`
+rows predate the last start-stamp change (71 flops). `fsh_pool` does not get
+through synthesis and `fsh_spad` fails setup, so `make synth` fails, and the
+top level has not been timed as one netlist. Unit netlists linked by hand
+without the pooling unit gave +784.7 ps on the paths between units, but
+every path through the pooling unit, including its common pipeline enable,
+is untimed. No clock figure is claimed.
 
 ## Running the tests
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, GNU make and
-Python 3.11 with the packages in `dv/requirements.txt`. The continuous
-integration script `.ci/run` installs the Python packages into
-`build/venv` and then runs the test command:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
+with bitwuzla, GNU make, ccache and Python 3.11 with the packages in
+`dv/requirements.txt`. The continuous integration script `.ci/run` installs
+the missing Debian packages and the Python packages into `build/venv`,
+checks every tool, and then runs the test command:
 
 ```
-make lint test elab mutants formal
+make lint test elab formal mutants mutants-equiv
 ```
 
-Continuous integration runs `.ci/run`, which installs the Python packages
-and then runs the five targets below. Each test group writes its log to
-`build/logs/`.
+It runs these in three parallel chains sized from `nproc`, compiles every
+Verilator build through ccache, and ends with each stage's wall and CPU
+time. `make coverage` is not yet part of the run.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and the small build (8 by 8 array, one read port, D_MAX 64, F_MAX 16). Waivers and their reasons are in `rtl/lint.vlt` or inline. |
-| `make test` | Every test group below, four at a time, from random initial state on fixed seeds, with the bound checkers compiled in. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
+| `make lint` | Verilator `-Wall` and slang on the default, small and mid builds. Waivers and their reasons are in `rtl/lint.vlt` or inline. |
+| `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Outside CI for now. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | The one-line faults of `dv/mutants/table.tsv` (29 rows), each applied to a copy and run against the test the table names. These are deliberate test bugs. Survivors are listed with their reasons in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
-| `make formal` | SymbiYosys proofs at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs): each pair produced once at its flattened index, the latency formula, no output slot overwritten before it is written out and no live ID reissued are proved; in-order single release from the release window is a bounded proof of 18 cycles. `doc/formal.rst` gives the harnesses and sizes. |
+| `make formal` | SymbiYosys proofs at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs). `doc/formal.rst` gives the harnesses, sizes and depths. |
+| `make mutants` | The 30 one-line faults of `dv/mutants/table.tsv`, each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
+| `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
+| `make regress` | Seeded random jobs and every directed case on all three builds, scored job by job; prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
+| `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
+| `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`). Outside CI, not complete. |
 
 | Test group | Covers |
 |---|---|
-| `test-prims` | SECDED (every single and double flip), FIFO, skid buffer, arbiter, RAM models, reset synchronizer |
+| `test-prims` | SECDED (every single and double flip), FIFO, skid buffer, arbiter, RAM wrappers, reset synchronizer |
+| `test-macros`, `test-top-macros` | RAM wrappers on the macro models at every size the builds use, lint with the macros, and the first job and one random job of the top level on the macros |
 | `test-fp` | FP32 add and multiply, BF16 product and the conversions against NumPy and ml-dtypes, corner classes and 200,000 random vectors per operator |
-| `test-cmd` | registers, ring, descriptor checks, jobs in flight, completion queue full, stop and idle, reset in mid-traffic |
+| `test-cmd` | registers, ring, descriptor checks, jobs in flight, completion queue full, exact start stamps, stop and idle, reset in mid-traffic |
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 200-cycle latency, out-of-order return, 10% AR stalls (target 0.90) |
@@ -102,8 +147,8 @@ and then runs the five targets below. Each test group writes its log to
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
-| `test-top` | one FP32 sum job at F = 2, then seeded random sum jobs on both builds, with a reset in mid-traffic and the interaction latency checked on every sample |
-| `test-top-directed` | the directed cases of the design review table and the interface corner cases, on both builds, with the interaction latency checked on every sample |
+| `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
+| `test-top-directed` | the directed cases of the design review table and the interface corner cases, ECC injection, stray responses after reset and exact stamps, with the interaction latency checked on every sample |
 | `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails |
 
 The reference model (`dv/model/fsh_model.py`) is written from the interface
@@ -114,16 +159,14 @@ product of the absolute pooled vectors, and that is the tolerance of the
 cross-check.
 
 `make model` runs the two Murphi models of the issuer and reorder buffer
-protocol (Debian package `rumur`) outside CI. `make measure-gather` and
-`make measure-overlap` measure the gather and overlap targets at the top
-level.
+protocol (Debian package `rumur`) outside CI.
 
 ## Repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, file list `rtl/fsh.f` |
-| `dv/` | testbenches, bound checkers (`dv/chk/`), reference model (`dv/model/`), test cases and mutants |
-| `doc/` | specification, microarchitecture, unit pages, design review, known issues |
-| `syn/` | Yosys elaboration script and synthesis set-up |
+| `dv/` | testbenches, bound checkers (`dv/chk/`), reference model (`dv/model/`), macro models (`dv/macros/`), coverage (`dv/cov/`), regression (`dv/regress/`), netlist checks (`dv/gate/`), test cases and mutants |
+| `doc/` | specification, microarchitecture, unit pages, test plan, design review, known issues |
+| `syn/` | Yosys elaboration script, synthesis and layout configuration and constraints |
 | `sw/` | C register header |
