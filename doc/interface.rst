@@ -236,7 +236,8 @@ write response of the job is accepted (``BVALID`` high). A job that writes
 nothing, such as a rejected job, has an end stamp no earlier than its start
 stamp and the end stamp of the job before it, and no later than the cycle
 its completion entry is written. Within that range its end stamp is not
-specified.
+specified. End stamps of jobs with writes follow ring order, but the
+end stamp of a job without writes can be later than that of the next job.
 
 ECC injection
 -------------

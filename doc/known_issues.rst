@@ -77,14 +77,6 @@ Tests
 
    * - Item
      - Reason
-   * - The end stamp of a job rejected between a long and a short job can
-       follow the next job's end stamp (mid build, seed 79, job 5 of
-       ``make regress``)
-     - The rejected job ends when its end passes the write-response queue,
-       one cycle after the next job's last write response. The
-       specification bounds that end stamp but does not say whether end
-       stamps stay in ring order, and the testbench requires it. The
-       specification must decide. ``make regress`` reports the miss.
    * - The start stamp is checked to the cycle only in ``cycle_stamps`` and
        ``test-cmd``
      - Other top-level runs accept a start stamp up to 32 cycles before

@@ -698,6 +698,7 @@ module tb_top
 
   longint previous_start;
   longint previous_end;
+  longint previous_written_end;
 
   task automatic check_stamps(int k, longint start_stamp, longint end_stamp);
     string  prefix;
@@ -710,9 +711,19 @@ module tb_top
       report_miss(
           $sformatf(
           "%s: start %0d not after the previous job's %0d", prefix, start_stamp, previous_start));
-    if (k != 0 && end_stamp < previous_end)
+    // A job without writes ends no earlier than the job before it. A job with writes ends
+    // at its last write response, which follows every earlier write response but may come
+    // before the end of a rejected job ahead of it.
+    if (k != 0 && !job_last_b_cycle.exists(k) && end_stamp < previous_end)
       report_miss($sformatf(
                   "%s: end %0d before the previous job's %0d", prefix, end_stamp, previous_end));
+    if (k != 0 && job_last_b_cycle.exists(k) && end_stamp < previous_written_end)
+      report_miss($sformatf(
+                  "%s: end %0d before the previous writing job's %0d",
+                  prefix,
+                  end_stamp,
+                  previous_written_end
+                  ));
 
     // Start stamp at the AR handshake of the descriptor read
     if (accepted < 0) begin
@@ -748,6 +759,7 @@ module tb_top
     end
     previous_start = start_stamp;
     previous_end   = end_stamp;
+    if (job_last_b_cycle.exists(k)) previous_written_end = end_stamp;
   endtask
 
   // Software writes the descriptors into their ring slots and then rings the doorbell
@@ -1181,6 +1193,7 @@ module tb_top
     poll_cycle = tb_cycle + (irq_mode ? 20000 : 0);
     previous_start = 0;
     previous_end = 0;
+    previous_written_end = 0;
     while (collected < int'(num_jobs)) begin
       if (abort_run) return;
 
