@@ -103,7 +103,7 @@ PY
   local rc=$? took=$((SECONDS - start))
 
   # A testbench that does not compile is no kill either
-  if [ "$rc" != 0 ] && [ "$rc" != 124 ] && grep -q -E '^FAIL [a-z_-]+: (.* )?build|build failed' "$copy/run.log"; then
+  if [ "$rc" != 0 ] && [ "$rc" != 124 ] && grep -q -E '^FAIL [a-z_-]+: (build( [a-z_]+)?|[a-z]+ build)$|build failed|FAIL \(build\)|^%Error: Exiting due to' "$copy/run.log"; then
     rc=build
   fi
   case $rc in
