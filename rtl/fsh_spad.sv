@@ -83,7 +83,6 @@ module fsh_spad
   // Write stage, one cycle ahead of the RAM write
   typedef struct packed {
     logic                  slot;
-    logic [RAM_ADDR_W-1:0] addr;
     logic [ARRAY_N-1:0]    flip_bank;
     logic [CODEWORD_W-1:0] flip;
   } wr_ctl_t;
@@ -198,10 +197,15 @@ module fsh_spad
 
   logic [ARRAY_N-1:0][LANE_W-1:0] wr_word_index;
   word_data_t wr_bank_data[ARRAY_N];
+  logic [RAM_ADDR_W-1:0] wr_addr;
   logic [CODEWORD_W-1:0] wr_flip;
   logic wr_inject;
+  // The RAM banks use their own copies of the write valid and slot. These
+  // two are kept for the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic wr_valid_s1;
   wr_ctl_t wr_ctl_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
   word_data_t wr_data_s1[ARRAY_N];
   word_t wr_word[ARRAY_N];
 
@@ -212,6 +216,9 @@ module fsh_spad
       wr_bank_data[bank]  = pool_spad_vec.data[wr_word_index[bank]*WORD_DATA_W+:WORD_DATA_W];
     end
   end
+
+  assign wr_addr = RAM_ADDR_W'(int'(pool_spad_vec.feature) * FEAT_CHUNKS +
+                               int'(pool_spad_vec.chunk));
 
   // Take the armed flip with the next accepted chunk
   assign wr_inject = wr_accept && cmd_spad_inject_arm;
@@ -236,7 +243,6 @@ module fsh_spad
   always_ff @(posedge clk) begin
     if (pool_spad_valid) begin
       wr_ctl_s1.slot <= wr_slot;
-      wr_ctl_s1.addr <= RAM_ADDR_W'(int'(pool_spad_vec.feature) * FEAT_CHUNKS + int'(pool_spad_vec.chunk));
       wr_ctl_s1.flip_bank <= wr_inject ? ARRAY_N'(1) << pool_spad_vec.feature[LANE_W-1:0] : '0;
       wr_ctl_s1.flip <= wr_flip;
       for (int bank = 0; bank < ARRAY_N; bank++) begin
@@ -295,23 +301,43 @@ module fsh_spad
   word_t ram_rdata[SLOTS][ARRAY_N];
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic wr_here;
     logic rd_here;
 
-    // A write and a read never meet in one slot, and the write wins if
-    // they do. The checker flags it.
-    assign wr_here = wr_valid_s1 && wr_ctl_s1.slot == 1'(slot);
     assign rd_here = ia_spad_rd_slot == 1'(slot);
 
     for (genvar bank = 0; bank < ARRAY_N; bank++) begin : g_bank
+      logic wr_here_s1;
+      logic [RAM_ADDR_W-1:0] wr_addr_s1;
+
+      // Register the write select and address in every bank of the slot, so
+      // each flop drives the pins of one bank's macros only. The keep stops
+      // Yosys from merging the identical copies back into one flop.
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_here_s1 <= 1'b0;
+        end else begin
+          wr_here_s1 <= wr_accept && wr_slot == 1'(slot);
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (pool_spad_valid) begin
+          wr_addr_s1 <= wr_addr;
+        end
+      end
+
+      // A write and a read never meet in one slot, and the write wins if
+      // they do. The checker flags it.
       fsh_ram_sp #(
           .WIDTH(WORD_W),
           .DEPTH(DEPTH)
       ) u_ram (
           .clk  (clk),
-          .en   (wr_here || (rd_here && rd_bank_en[bank])),
-          .we   (wr_here),
-          .addr (wr_here ? wr_ctl_s1.addr : rd_addr[bank]),
+          .en   (wr_here_s1 || (rd_here && rd_bank_en[bank])),
+          .we   (wr_here_s1),
+          .addr (wr_here_s1 ? wr_addr_s1 : rd_addr[bank]),
           .wdata(wr_word[bank]),
           .rdata(ram_rdata[slot][bank])
       );
