@@ -100,7 +100,9 @@ A chunk is accepted in the cycle ``pool_spad_valid`` and ``spad_pool_ready``
 are both high. In that cycle its words are rotated onto the banks and
 registered together with the bank address. In the next cycle every word is
 encoded and written into all N banks of the slot at once. A write of one
-slot never stalls a read of the other.
+slot never stalls a read of the other. The write select and bank address
+are registered once for every bank of every slot, so each flop drives the
+pins of one bank's macros only and the select is a flop output.
 
 Every write is accepted at once except the completing write of a sample,
 which is described under the start gate. Chunks of one vector must arrive in
