@@ -77,10 +77,6 @@ Tests
 
    * - Item
      - Reason
-   * - The start stamp is checked to the cycle only in ``cycle_stamps`` and
-       ``test-cmd``
-     - Other top-level runs accept a start stamp up to 32 cycles before
-       the descriptor's address handshake.
    * - The end stamp of a job without writes is checked against its bounds
      - The specification gives only a range for it.
    * - Top-level ECC injection is aimed by memory timing

@@ -46,9 +46,6 @@ module tb_top
   localparam bit [31:0] ECC_INJECT_ARM = 32'h1_0000;
   localparam bit [31:0] ECC_INJECT_MASK = 32'h3_7F7F;
 
-  // Only cases with the stamps check hold the start stamp to its exact cycle. Other runs accept
-  // it up to START_LEAD_MAX cycles early, so a start stamp fault does not hide their results
-  localparam longint START_LEAD_MAX = 32;
   localparam int B_RELEASE_GAP = 8;
   localparam longint PROTO_ERR_LATENCY_MAX = 16;
 
@@ -729,8 +726,7 @@ module tb_top
     if (accepted < 0) begin
       report_error($sformatf(
                    "%s: descriptor 0x%012h completed without a read", prefix, jobs[k].desc_addr));
-    end else if (case_checks.exists("stamps") ? start_stamp != accepted :
-                 start_stamp > accepted || start_stamp + START_LEAD_MAX < accepted) begin
+    end else if (start_stamp != accepted) begin
       report_miss($sformatf(
                   "%s: start %0d, descriptor ARVALID from cycle %0d, AR handshake in cycle %0d",
                   prefix,
@@ -1359,7 +1355,7 @@ module tb_top
     end
     foreach (case_checks[name]) begin
       if (!(name inside {"registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero",
-                         "proto_err", "table_prefetch", "stray_reset", "stamps"}))
+                         "proto_err", "table_prefetch", "stray_reset"}))
         report_error($sformatf("unknown check %s in the case", name));
     end
     if ((stray_r_wanted + stray_b_wanted != 0 || case_checks.exists(

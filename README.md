@@ -47,7 +47,7 @@ item, failing check and missed target.
 
 | Feature | State |
 |---|---|
-| Descriptor ring, doorbell, completion queue, interrupt, cycle stamps | built, unit test and top-level test, stamps checked to the cycle (`cycle_stamps`) |
+| Descriptor ring, doorbell, completion queue, interrupt, cycle stamps | built, unit test and top-level test, both stamps checked to the cycle on every job |
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
