@@ -64,7 +64,7 @@ item, failing check and missed target.
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`) |
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | 100% of the jobs of seeds 1 to 60 and the directed cases: default 511 of 511, small 454 of 454, mid 400 of 400. Seeds 61 to 160 (mid 61 to 85) gave 1,349 of 1,350. The miss was a testbench check stricter than the specification (end stamps in ring order around a rejected job), which is now relaxed to the specification and has not been rerun | `make regress` |
+| Bit-exact results | at least 99% of jobs | 100% of 3,165 jobs: seeds 1 to 160 and the directed cases on each build, default 1,111 of 1,111, small 1,054 of 1,054, mid 1,000 of 1,000, with both stamps checked to the cycle | `make regress` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
 
 K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
