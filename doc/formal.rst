@@ -19,15 +19,15 @@ assertion named in the table no longer exists. It needs Yosys with
 Properties
 ==========
 
-Four of the five are proved for every reachable state by 1-induction, with
-strengthening invariants in the harnesses. The release order of the reorder
-buffer is a bounded proof.
+All five are proved for every reachable state by 1-induction, with
+strengthening invariants in the harnesses.
 
 ===  =============================  ============  ==========================  ==========  ==========
 #    Property                       Harness       Sizes                       Depth       Time
 ===  =============================  ============  ==========================  ==========  ==========
-1    Each row is released once, in  fml_win_top   one read port, 16 entries,  18 cycles   5 min
-     order within its bag                         up to 3 rows a bag
+1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      22 min
+     order within its bag                         entries, up to 3 rows a                 in 24 tasks
+                                                  bag
 2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      5 s
      reissued
 3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
@@ -40,9 +40,12 @@ buffer is a bounded proof.
      its row and its free
 ===  =============================  ============  ==========================  ==========  ==========
 
-The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times on
-a loaded eight-core machine. The proofs run side by side, so ``make
-formal`` takes about six minutes in all, most of it the bounded proof.
+The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times
+from ``make formal`` on a loaded eight-core machine, and the time of the
+release order is the sum of its tasks. The proofs run side by side and the
+release-order tasks two at a time (``FML_ROB_JOBS``), so the release-order
+proof sets the length of ``make formal``. Run one task at a time, it took 26
+minutes of wall time and 23 minutes of CPU together with its Verilator run.
 
 Interaction array and output buffer
 ===================================
@@ -106,12 +109,17 @@ long and stays in its page.
 Release order
 =============
 
-``fml_win_top`` holds the release window. Bag tokens are sent ahead of
-their rows, with zero to three rows each, two features a sample and D of
-16, so every row is one piece. Each row request takes the next row-table
-entry and carries its request number in the weight field. Rows arrive in
-any order, one a cycle, poisoned or failed, and are reported as the reorder
-buffer reports them. The pooling enable and the scratchpad counts move
+``fml_rob_top`` holds the issuer and the whole reorder buffer with two read
+ports of four IDs each, so the proof includes the logic that the release
+order depends on: entry credits and allocation, the row table, the read
+ports with the arrival lookup, the bag queue, the release window and the
+release pipeline. The index fetch stand-in sends samples of two features at
+D of 16, each bag token ahead of its zero to three rows, so every row is one
+piece, and it keeps at most four bags between token and release. Each row
+request carries its request number in the weight field. The read memory
+``fml_rd_mem`` accepts addresses at any time and returns beats of any live
+burst on each port, with any response, so rows arrive in any order,
+poisoned or failed. The scratchpad counts and the pooling enable move
 freely within their rules. ``fml_rob_chk`` requires that every piece
 belongs to an open bag and that the rows of a bag leave in request order,
 each once, with the first and last row flags in place. Pieces of different
@@ -119,11 +127,29 @@ bags interleave freely.
 
 Because the row table, the data store and the bag queue are package
 constants, this proof reads the package with 16 entries, 64 data-store
-beats and 8 queued bags. The window is flattened to gates before the proof,
-because the SMT back end reports a word-level loop through the release
-arbiter that the netlist does not have. At 18 cycles the proof covers the
-release of the first three rows of a bag, which come at the earliest in
-cycles 9, 13 and 17.
+beats and 8 queued bags. The read data and the scale and bias words of the
+data store are left free, so the proof covers every value they can take.
+The window's small arrays are mapped to flops, because the SMT back end
+sees a loop through the slot array's read ports that the netlist does not
+have.
+
+The property is proved by 1-induction. The harness holds invariants that
+tie the issuer, the row table, the bag queue, the window slots and the
+release pipeline to the checker's records. Every bag not yet released is in
+exactly one place, and the rows of a bag still to be released sit in order
+in allocated entries that are not released. The invariants are grouped
+under comment titles, and the proof runs as one sby task per group and one
+for the checker. Each task asserts its own group and assumes every other
+group one cycle earlier, so the tasks together show that every state that
+meets all groups steps only to states that meet all groups, which is one
+induction over all of them. The sby file fails when an assertion of the
+harness lies outside every group or a group has no task.
+
+``make formal`` runs the tasks ``FML_ROB_JOBS`` at a time with
+``fml_rob_tasks.sh``, which builds the model once for all of them and fails
+unless every task passes. You can also run one task by hand in
+``dv/formal``, for example ``sby -f -d ../../build/formal/rob_slot_order
+fml_rob.sby slot_order``, which then builds its own model.
 
 Simulation
 ==========
@@ -167,6 +193,7 @@ The following are not covered by the proofs.
 * The ID proof lets entries be freed before their data arrive, which the
   reorder buffer never does, and allows at most four rows between request
   and free.
-* The release proof is bounded at 18 cycles and uses the reduced package
-  sizes. It starts from the window, so the issuer, the read ports and the
-  data store are left out, and arrivals are reported on one port.
+* The release proof uses the reduced package sizes, two features a sample,
+  at most three rows a bag and one piece a row. Larger F, longer bags and
+  rows of several pieces are checked only by simulation, and so is the data
+  in the released pieces, because the read data of the data store is free.

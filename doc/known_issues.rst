@@ -58,11 +58,15 @@ Timing and sign-off
      - Line and branch figures exist only for ``fsh_cmd`` and the
        primitives (99.8% and 99.1%). The cover points of the test plan are
        written but not yet all run.
-   * - The release-order proof is bounded
-     - ``make formal`` proves in-order single release from the release window
-       only to 18 cycles, at reduced table sizes, without the issuer, read
-       ports and data store. The other four properties are proved by
-       induction at a 2 by 2 array, D = 16 and F up to 6.
+   * - The release-order proof covers two features a sample
+     - ``make formal`` proves the release order by induction with the
+       issuer, both read ports and the reorder buffer, but the harness
+       numbers two bags a sample, bags have at most three one-piece rows
+       and the tables are reduced. F up to 6 is checked for the release
+       order only by simulation.
+   * - The release-order proof is the longest formal job
+     - Its 24 induction tasks take about 23 minutes of CPU (``make formal``,
+       two tasks at a time), more than the other proofs together.
    * - The CI run on two cores is estimated, not measured
      - The CPU time of the stages that were measured adds up to about 180
        minutes, about 90 minutes on two cores. ``.ci/run`` prints the

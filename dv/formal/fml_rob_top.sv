@@ -300,8 +300,8 @@ module fml_rob_top
   localparam int ROWS_MAX = 3;
   localparam int SEQ_W = ROW_SEQ_W;
   localparam int NUM_W = SAMPLE_W + 1;
-  localparam int COUNT_W = ((ROB_ENTRY_W > QUEUE_PTR_W) ? ROB_ENTRY_W : QUEUE_PTR_W) + 4 > 10 ?
-      ((ROB_ENTRY_W > QUEUE_PTR_W) ? ROB_ENTRY_W : QUEUE_PTR_W) + 4 : 10;
+  localparam int INDEX_W = (ROB_ENTRY_W > QUEUE_PTR_W) ? ROB_ENTRY_W : QUEUE_PTR_W;
+  localparam int COUNT_W = (INDEX_W > 6) ? INDEX_W + 4 : 10;
 
   // Counts stay far below 2 ** COUNT_W, and offsets from the tail below four
   // times the entries, so narrow arithmetic is exact here
@@ -587,25 +587,37 @@ module fml_rob_top
           assert (slot_fetched[k] == slot_next[k] + slot_in_pipe[k] + slot_queued[k]);
           assert (slot_start[k][31:0] == slot_first_tag[k]);
 
-          // Rows of later bags follow the rows of this one
+          // Bags inserted later hold at most three rows each
           assert (u_rob.u_win.row_sum_q - slot_end[k] <= SEQ_W'(slot_room[k]));
+
+          // Rows of later bags follow the rows of this one
           for (int k2 = 0; k2 < SLOTS; k2++) begin
             if (slot_valid[k2] && slot_age[k2] < slot_age[k]) begin
               assert (slot_start[k2] - slot_end[k] <=
                       SEQ_W'(slot_room[k] - slot_room[k2] - count_t'(ROWS_MAX)));
             end
           end
+
           if (slot_rows_left[k]) begin
+            // First-row flag of the next fetch
             assert (u_rob.u_win.slot_fetch_first_q[k] == (slot_left[k] == slot_rows[k]));
+
+            // Pending rows lie between the tail and the end of the bag
             assert (slot_end[k] - tail_seq <= rows_ahead &&
                     slot_pending_offset[k] <= slot_end[k] - tail_seq);
+
+            // Later bags have no pending row before the end of this one
             for (int k2 = 0; k2 < SLOTS; k2++) begin
               if (slot_rows_left[k2] && slot_age[k2] < slot_age[k]) begin
                 assert (slot_end[k] - tail_seq <= slot_pending_offset[k2]);
               end
             end
+
+            // Queued rows sit in allocated entries
             assert (slot_queued[k] == '0 ||
                     u_rob.u_win.slot_fetch_row_q[k] - tail_seq <= SEQ_W'(used_rob));
+
+            // A set allocation flag means the next row is allocated
             assert (!u_rob.u_win.slot_alloc_ok_q[k] ||
                     u_rob.u_win.slot_fetch_row_q[k] - tail_seq < SEQ_W'(used_rob));
           end
@@ -614,6 +626,8 @@ module fml_rob_top
           assert (slot_queued[k] <= count_t'(2));
           assert (u_rob.u_win.slot_row_wr_q[k] == (rd ^ rows_in_queue[0]));
           assert (rows_in_queue != count_t'(1) || row_valid[rd]);
+
+          // Queued rows in request order, with their flags
           for (int i = 0; i < 2; i++) begin
             if (count_t'(i) < rows_in_queue) begin
               automatic count_t index = slot_fetched[k] - slot_queued[k] + count_t'(i);
@@ -634,9 +648,11 @@ module fml_rob_top
         automatic seq_t seq = u_rob.u_win.slot_fetch_row_q[k] - SEQ_W'(1);
         assert (slot_rows_left[k]);
         assert (u_rob.u_win.fp_entry_q == seq[ROB_ENTRY_W-1:0] &&
-                u_rob.u_win.u_row_table.g_model.ram_rd_data_q[31:0] == seq[31:0] &&
                 u_rob.u_win.fp_first_q == (slot_fetched[k] == count_t'(1)) &&
                 u_rob.u_win.fp_last_q == (slot_left[k] == '0));
+
+        // Row-table word read for it
+        assert (u_rob.u_win.u_row_table.g_model.ram_rd_data_q[31:0] == seq[31:0]);
       end
     end
   end
@@ -712,7 +728,11 @@ module fml_rob_top
           for (int i = 0; i < SOURCES; i++) begin
             if (src_valid[i] && src_num[i] == rec_num[r]) found = 1'b1;
           end
+
+          // Each record is found in the pipeline, a slot or the queue
           assert (found);
+
+          // No two records hold the same bag
           for (int r2 = 0; r2 < r; r2++) begin
             if (rec_valid[r2]) assert (rec_num[r2] != rec_num[r]);
           end

@@ -7,16 +7,16 @@ FML_BUILD := $(BUILD)/formal
 FML_SEED  := 1
 
 # Proofs, each an sby file fml_<name>.sby: engine and depth as reported
-FML_PROOFS      := ia out id win
+FML_PROOFS      := ia out id rob
 FML_ENGINE      := smtbmc bitwuzla
 FML_DEPTH_ia    := proved
 FML_DEPTH_out   := proved
 FML_DEPTH_id    := proved
-FML_DEPTH_win   := 18
+FML_DEPTH_rob   := proved
 
 # Properties: proof, requirement, assertion labels
 FML_PROPERTIES := \
-  "win|1 rows once, in order|a_rob_tag a_rob_room a_rob_bag a_rob_row_order" \
+  "rob|1 rows once, in order|a_rob_tag a_rob_room a_rob_bag a_rob_row_order" \
   "id|2 live ID not reissued|a_id_not_live a_id_burst" \
   "ia|3 pairs in tile rows|a_ia_row a_ia_row_pairs" \
   "out|3 pairs at flat index|a_pair_lane a_pair_owner a_pair_dense_index a_pair_no_clash a_pair_write_set a_pair_write_kind a_pair_write_line a_pair_write_data a_pair_once" \
@@ -36,7 +36,7 @@ FML_ROB_RTL := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_rr_arb.sv 
                rtl/fsh_ram_1r1w.sv rtl/fsh_issue.sv rtl/fsh_rob_rport.sv rtl/fsh_rob_bagq.sv \
                rtl/fsh_rob_win.sv rtl/fsh_rob.sv
 FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_rd_mem.sv fml_id_chk.sv fml_id_sva.sv fml_rob_chk.sv \
-               fml_rob_sva.sv fml_id_top.sv fml_win_top.sv fml_rob_top.sv tb_fml_rob.sv)
+               fml_rob_sva.sv fml_id_top.sv fml_rob_top.sv tb_fml_rob.sv)
 
 # Random runs: top, parameters, sources. The n2 run is the proof size and
 # also runs the proof harnesses with their strengthening invariants.
@@ -65,7 +65,7 @@ formal: formal-proofs formal-sims
 	    grep -q "$$label :" $(FML_DIR)/fml_*_chk.sv || status=MISSING; \
 	  done; \
 	  case $$proof in ia) depth=$(FML_DEPTH_ia);; out) depth=$(FML_DEPTH_out);; \
-	    id) depth=$(FML_DEPTH_id);; win) depth=$(FML_DEPTH_win);; *) depth="?";; esac; \
+	    id) depth=$(FML_DEPTH_id);; rob) depth=$(FML_DEPTH_rob);; *) depth="?";; esac; \
 	  [ "$$status" = PASS ] || depth="-"; \
 	  time=$${seconds:+$${seconds}s}; \
 	  printf "%-26s %-5s %-17s %-7s %-7s %s\n" "$$name" $$proof "$(FML_ENGINE)" \
@@ -81,15 +81,19 @@ formal: formal-proofs formal-sims
 	done; \
 	if [ $$rc != 0 ]; then echo "formal: FAILED"; exit 1; fi; echo "formal: PASS"
 
-# Run the proofs side by side, each in its own work folder
+# Run the proofs side by side, each in its own work folder. The tasks of the
+# release-order proof run FML_ROB_JOBS at a time (two by default).
 formal-proofs:
 	@mkdir -p $(FML_BUILD)
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
 	@for proof in $(FML_PROOFS); do \
 	  echo "formal: starting proof $$proof"; \
 	  rm -rf $(FML_BUILD)/$$proof $(FML_BUILD)/$$proof.rc; \
-	  { cd $(FML_DIR) && $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby \
-	      > $(abspath $(FML_BUILD))/$$proof.log 2>&1; \
+	  { cd $(FML_DIR) && if [ $$proof = rob ]; then \
+	      sh fml_rob_tasks.sh $(abspath $(FML_BUILD))/rob $(SBY); \
+	    else \
+	      $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby; \
+	    fi > $(abspath $(FML_BUILD))/$$proof.log 2>&1; \
 	    echo $$? > $(abspath $(FML_BUILD))/$$proof.rc; \
 	    echo "formal: proof $$proof done"; } & \
 	done; wait
