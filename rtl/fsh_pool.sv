@@ -29,17 +29,21 @@ module fsh_pool
     return (incoming < held) ? incoming : held;
   endfunction
 
-  // Hold the whole pipeline while a chunk waits at the output register. The
-  // scratchpad drives its ready a few gates after its flops, which leaves
-  // most of the cycle to the buffer tree of this enable.
+  // Hold the whole pipeline while a chunk waits in the skid register. The
+  // enable is a flop output, so its buffer tree to every lane of the
+  // reorder buffer, dequantizer and pooling unit has the whole cycle.
   logic en;
+  logic skid_valid_q;
 
-  assign en = !(pool_spad_valid && !spad_pool_ready);
+  assign en = !skid_valid_q;
   assign pool_pipe_en = en;
 
   // Accumulators
 
-  lanes_t acc_q[NUM_ACC];
+  lanes_t [NUM_ACC-1:0] acc_term_pick;
+  lanes_t [NUM_ACC-1:0] acc_exit_pick;
+  lanes_t acc_term_data;
+  lanes_t acc_exit_data;
   logic [NUM_ACC-1:0] acc_poison_q;
   logic [NUM_ACC-1:0] acc_half_q;
   err_e acc_err_q[NUM_ACC];
@@ -53,7 +57,7 @@ module fsh_pool
   lanes_t mul_a;
   logic [31:0] mul_b;
   lanes_t product;
-  lanes_t plain_q[FP_MUL_STAGES];
+  lanes_t [FP_MUL_STAGES-1:0] plain_q;
 
   assign in_data = deq_pool_piece.data;
 
@@ -73,12 +77,7 @@ module fsh_pool
   end
 
   always_ff @(posedge clk) begin
-    if (en) begin
-      plain_q[0] <= in_data;
-      for (int i = 1; i < FP_MUL_STAGES; i++) begin
-        plain_q[i] <= plain_q[i-1];
-      end
-    end
+    if (en) plain_q <= {plain_q[FP_MUL_STAGES-2:0], in_data};
   end
 
   // Carry the piece control through the term stage and the loop
@@ -134,7 +133,7 @@ module fsh_pool
     logic [31:0] loop_b;
 
     assign bypass = exit_write && exit_ctl.acc == term_ctl.acc && exit_mask[lane];
-    assign held   = bypass ? loop_sum[lane] : acc_q[term_ctl.acc][lane];
+    assign held   = bypass ? loop_sum[lane] : acc_term_data[lane];
     assign loop_a = term_ctl.first_row ? FP32_NEG_ZERO : held;
     assign loop_b = term_weighted ? product[lane] : plain_q[FP_MUL_STAGES-1][lane];
 
@@ -149,11 +148,33 @@ module fsh_pool
 
   // Write back at the loop exit
 
-  always_ff @(posedge clk) begin
-    if (en && exit_write) begin
+  // Keep every accumulator in its own flops behind an AND-OR read mux.
+  // Yosys turns a read at a variable index into a memory or a shift cell
+  // far wider than the flow accepts.
+  for (genvar a = 0; a < NUM_ACC; a++) begin : g_acc
+    logic   term_select;
+    logic   exit_select;
+    lanes_t acc_q;
+
+    assign term_select = term_ctl.acc == ACC_W'(a);
+    assign exit_select = exit_ctl.acc == ACC_W'(a);
+
+    always_ff @(posedge clk) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (exit_mask[lane]) acc_q[exit_ctl.acc][lane] <= loop_sum[lane];
+        if (en && exit_write && exit_select && exit_mask[lane]) acc_q[lane] <= loop_sum[lane];
       end
+    end
+
+    assign acc_term_pick[a] = term_select ? acc_q : '0;
+    assign acc_exit_pick[a] = exit_select ? acc_q : '0;
+  end
+
+  always_comb begin
+    acc_term_data = '0;
+    acc_exit_data = '0;
+    for (int a = 0; a < NUM_ACC; a++) begin
+      acc_term_data |= acc_term_pick[a];
+      acc_exit_data |= acc_exit_pick[a];
     end
   end
 
@@ -187,7 +208,7 @@ module fsh_pool
   // Take the leaving lanes from the adder and the rest from the accumulator.
   // The next bag may write this accumulator from the following cycle on.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_finish
-    assign finish_data[lane] = exit_mask[lane] ? loop_sum[lane] : acc_q[exit_ctl.acc][lane];
+    assign finish_data[lane] = exit_mask[lane] ? loop_sum[lane] : acc_exit_data[lane];
   end
 
   // Track the chunk state of every accumulator
@@ -322,17 +343,30 @@ module fsh_pool
     final_vec.data = final_data;
   end
 
+  // Park the chunk that leaves the pipeline while the output register stalls
+  logic  out_load;
+  pvec_t skid_vec_q;
+
+  assign out_load = !pool_spad_valid || spad_pool_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_spad_valid <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (out_load) begin
+      pool_spad_valid <= skid_valid_q || tail_valid_q[TAIL-1];
+      skid_valid_q <= 1'b0;
     end else if (en) begin
-      pool_spad_valid <= tail_valid_q[TAIL-1];
+      skid_valid_q <= tail_valid_q[TAIL-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (en) begin
-      pool_spad_vec <= final_vec;
+    if (out_load) begin
+      pool_spad_vec <= skid_valid_q ? skid_vec_q : final_vec;
+    end
+    if (en && !out_load) begin
+      skid_vec_q <= final_vec;
     end
   end
 

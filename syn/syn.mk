@@ -17,6 +17,10 @@ SYN_PARTS_fsh_deq  = fsh_fp32_mul fsh_fp32_add
 SYN_PARTS_fsh_pool = fsh_fp32_mul fsh_fp32_add
 SYN_SHARED = $(sort $(foreach unit,$(SYN_UNITS),$(SYN_PARTS_$(unit))))
 
+# SYN_RELINK=1 links the netlists of the parts as they stand, without
+# synthesizing the parts again
+SYN_RELINK ?= 0
+
 # ORFS call for one design and flow variant
 syn_orfs = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
@@ -27,6 +31,10 @@ syn_netlist = $(SYN_WORK)/results/asap7/$(1)/$(2)/1_2_yosys.v
 syn_strip   = awk '/^ *[^ ]+ \#\($$/ { sub(/ \#\($$/, ""); cell = $$0; skip = 1; next } \
               skip && /^ *\) .* \($$/ { sub(/^ *\)/, cell); print; skip = 0; next } !skip'
 syn_shell   = $(SYN_WORK)/results/asap7/$(1)/$(SYN_VARIANT)_shell/1_2_yosys_parts.v
+# Netlists that make up one part. A part built from parts of its own brings
+# its shell, so a part shared by two units is linked once.
+syn_link    = $(if $(SYN_PARTS_$(1)),$(call syn_shell,$(1)) \
+              $(foreach part,$(SYN_PARTS_$(1)),$(call syn_link,$(part))),$(call syn_netlist,$(1),$(SYN_VARIANT)))
 
 .PHONY: synth synth-check
 
@@ -61,8 +69,11 @@ synth-%:
 
 synth-netlist-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@for part in $(SYN_PARTS_$*); do \
+	$(if $(filter 1,$(SYN_RELINK)),,@for part in $(SYN_PARTS_$*); do \
 	  $(MAKE) --no-print-directory synth-netlist-$$part || exit 1; \
+	done)
+	@for file in $(sort $(foreach part,$(SYN_PARTS_$*),$(call syn_link,$(part)))); do \
+	  test -f $$file || { echo "synth-$*: no netlist $$file"; exit 1; }; \
 	done
 	@echo "synth-$*: yosys"
 	$(if $(SYN_PARTS_$*),$(call syn_orfs,$*,$(SYN_VARIANT)_shell) \
@@ -71,4 +82,4 @@ synth-netlist-%:
 	  > $(call syn_shell,$*))
 	$(call syn_orfs,$*,$(SYN_VARIANT)) $(if $(SYN_PARTS_$*),SYNTH_NETLIST_FILES='$(strip \
 	  $(call syn_shell,$*) \
-	  $(foreach part,$(SYN_PARTS_$*),$(call syn_netlist,$(part),$(SYN_VARIANT))))') synth
+	  $(sort $(foreach part,$(SYN_PARTS_$*),$(call syn_link,$(part)))))') synth

@@ -217,17 +217,20 @@ asserts that the two never meet.
 Common enable
 =============
 
-``pool_pipe_en`` is ``!(pool_spad_valid && !spad_pool_ready)``.
+``pool_pipe_en`` is the inverse of the skid register's valid flop, so its
+buffer tree to every lane of the release register, the dequantizer and the
+pooling unit has the whole cycle.
 
-* It is low in exactly the cycles in which the output register holds a
-  chunk that the scratchpad does not accept.
-* In such a cycle every register of the release register, the dequantizer
-  and the pooling unit keeps its value, including the accumulators and the
-  stages inside the floating-point primitives.
-* In a cycle in which the scratchpad accepts a chunk, ``pool_pipe_en`` is
-  high, so the next chunk, or an empty slot, enters the output register at
-  the same edge. A stream of chunks therefore leaves at one per cycle while
-  ``spad_pool_ready`` stays high.
+* While the output register holds a chunk that the scratchpad does not
+  accept, the chunk that leaves the pipeline in that cycle is placed in the
+  skid register, and ``pool_pipe_en`` is low from the next cycle until the
+  output register takes the skid chunk.
+* While ``pool_pipe_en`` is low, every register of the release register,
+  the dequantizer and the pooling unit keeps its value, including the
+  accumulators and the stages inside the floating-point primitives.
+* ``spad_pool_ready`` only selects the load of the output and skid
+  registers. A stream of chunks therefore leaves at one per cycle while
+  ``spad_pool_ready`` stays high, and a stall costs the pipeline no cycle.
 
 The enable is one gate after the ``pool_spad_valid`` flop and
 ``spad_pool_ready``. The scratchpad must drive ``spad_pool_ready`` from a few

@@ -8,6 +8,7 @@ module fsh_pool_chk
     input logic                     deq_pool_valid,
     input dpiece_t                  deq_pool_piece,
     input logic                     pool_pipe_en,
+    input logic                     skid_valid,
     input logic                     pool_spad_valid,
     input logic                     spad_pool_ready,
     input pvec_t                    pool_spad_vec,
@@ -175,8 +176,12 @@ module fsh_pool_chk
 
   // Common enable
   a_enable :
-  assert property (pool_pipe_en == !(pool_spad_valid && !spad_pool_ready))
-  else $error("fsh_pool_chk: enable does not follow the output register and ready");
+  assert property (pool_pipe_en == !skid_valid)
+  else $error("fsh_pool_chk: enable does not follow the skid register");
+
+  a_skid_behind_output :
+  assert property (skid_valid |-> pool_spad_valid)
+  else $error("fsh_pool_chk: skid register full while the output register is empty");
 
   a_out_hold :
   assert property (pool_spad_valid && !spad_pool_ready |=> pool_spad_valid && $stable(
@@ -344,6 +349,7 @@ bind fsh_pool fsh_pool_chk u_fsh_pool_chk (
     .deq_pool_valid (deq_pool_valid),
     .deq_pool_piece (deq_pool_piece),
     .pool_pipe_en   (pool_pipe_en),
+    .skid_valid     (skid_valid_q),
     .pool_spad_valid(pool_spad_valid),
     .spad_pool_ready(spad_pool_ready),
     .pool_spad_vec  (pool_spad_vec),
