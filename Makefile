@@ -30,8 +30,9 @@ KNOWN_FAIL :=
 
 TEST_JOBS ?= 4
 
-# Start the groups that repeat test-top's tb_top builds only after it, so that with
-# a compiler cache (OBJCACHE=ccache) their builds come from the cache
+# Start test-top first, because it builds the tb_top that test-top-directed and
+# measure-overlap share. Start those two late, so they do not hold a slot while they
+# wait for the build.
 TEST_EARLY := top cmd idx rob
 TEST_LATE  := top-directed measure
 TEST_ORDER  = $(filter $(TEST_EARLY),$(TESTS)) $(filter $(TEST_LATE),$(TESTS)) \
@@ -41,9 +42,12 @@ test:
 	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/*.result
 	@echo "test: running $(words $(TESTS)) test groups, $(TEST_JOBS) at a time"
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  'if $(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1; \
-	   then echo pass > $(BUILD)/logs/{}.result; echo "test-{}: PASS"; \
-	   else echo fail > $(BUILD)/logs/{}.result; echo "test-{}: FAIL"; fi'
+	  'if /usr/bin/time -o $(BUILD)/logs/{}.time -f "%e %U %S" \
+	      $(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1; \
+	   then result=pass; else result=fail; fi; \
+	   echo $$result > $(BUILD)/logs/{}.result; \
+	   times=$$(tail -n 1 $(BUILD)/logs/{}.time | awk "{ printf \"%.0f s wall, %.0f s CPU\", \$$1, \$$2 + \$$3 }"); \
+	   echo "test-{}: $$(echo $$result | tr a-z A-Z), $$times"'
 	@failed=""; \
 	for t in $(TESTS); do \
 	  if [ "$$(cat $(BUILD)/logs/$$t.result 2>/dev/null)" != pass ]; then \

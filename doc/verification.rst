@@ -29,12 +29,25 @@ Command                          What it does
                                  above and fails when either fails
 ===============================  ==================================================
 
+The continuous integration script runs its test stage as
+``make coverage-clean test COVERAGE=1`` and then ``make coverage-report`` as
+the coverage stage, so the tests and the coverage figures come from one pass.
+
 ``COVERAGE=1`` adds ``--coverage-line --coverage-user`` to the Verilator
 flags and ``+verilator+coverage+file+`` with a new file name to every
-simulation run. Each testbench is built once, with coverage, so you should
-not mix coverage and plain builds in one build folder. Testbenches that are
-kept as file targets (the floating-point and index fetch tests) are rebuilt
-when the Verilator flags change.
+simulation run. Each testbench is built once for a run, so you should not
+mix coverage and plain runs in one build folder. Testbenches that are
+kept as file targets (the floating-point and index fetch tests) and the
+shared ``tb_top`` builds are rebuilt when the Verilator flags change.
+
+Of the three ``tb_top`` builds, only those named in ``COV_TOP_BUILDS``
+(``small`` unless you set it) are instrumented. The top-level runs on the
+default and mid builds, the gather measurement and the top level on the
+macro models run on plain builds and are not counted. The coverage builds
+of ``tb_top`` take most of the CPU time of a coverage run (see the figures
+below), and the unit tests and the small build reach the same RTL. The
+macro branches of the RAM wrappers are reached by ``test-macros``. To count
+every top-level run, set ``COV_TOP_BUILDS="default small mid"``.
 
 The coverage file of a run is created empty before the run starts and is
 written by the simulator when the run ends with ``$finish``. A run that
@@ -131,48 +144,48 @@ Corner cases of the specification
    * - ``c_pool_empty_mean``
      - pool
      - a piece of an empty bag enters the pooling unit in mean mode
-     - HITS:c_pool_empty_mean
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``empty_bag_mean`` and 1 more)
    * - ``c_idx_empty_bag``
      - idx
      - a bag token with no rows and no poison leaves the index fetch
-     - HITS:c_idx_empty_bag
+     - ``test-idx``, ``test-top``, ``test-top-directed`` (``empty_bag_mean`` and 2 more)
    * - ``c_idx_index_eq_rows``
      - idx_row
      - an index equal to the table's row count is range-checked
-     - HITS:c_idx_index_eq_rows
+     - ``test-idx``, ``test-top-directed`` (``empty_bag_mean``, ``first_error_order``)
    * - ``c_idx_index_negative``
      - idx_row
      - a negative index is range-checked
-     - HITS:c_idx_index_negative
+     - ``test-idx``, ``test-top``
    * - ``c_rob_err_last_row_after_next``
      - rob
      - the last row of a bag completes with a read error after every row of
        the next bag with rows has completed
-     - HITS:c_rob_err_last_row_after_next
+     - ``test-rob``, ``test-top-directed`` (``slverr_last_row`` and 1 more)
    * - ``c_ia_start_f2``
      - ia
      - a sample with F = 2 starts
-     - HITS:c_ia_start_f2
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``ecc_clean``, ``starve_d16`` and 8 more)
    * - ``c_ia_start_f_not_multiple``
      - ia
      - a sample with F above N and F mod N of 2 or more starts
-     - HITS:c_ia_start_f_not_multiple
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``f_not_multiple_n8`` and 2 more)
    * - ``c_rd_reset_outstanding``
      - axi_rd
      - ``rst_n`` is asserted while a read burst has not returned its last beat
-     - HITS:c_rd_reset_outstanding
+     - ``test-top``, ``test-top-directed`` (``reset_mid_traffic``)
    * - ``c_wr_reset_outstanding``
      - axi_wr
      - ``rst_n`` is asserted while a write burst waits for its response
-     - HITS:c_wr_reset_outstanding
+     - ``test-top``, ``test-top-directed`` (``reset_mid_traffic``)
    * - ``c_rob_stray``
      - rob
      - an R beat with no burst outstanding is dropped and flagged
-     - HITS:c_rob_stray
+     - ``test-rob``, ``test-top-directed`` (``stray_after_reset``, ``reset_mid_traffic`` and 1 more)
    * - ``c_ow_stray``
      - ow
      - a B response with no write waiting is dropped and flagged
-     - HITS:c_ow_stray
+     - ``test-ow``, ``test-top-directed`` (``stray_after_reset``, ``reset_mid_traffic`` and 1 more)
 
 Design review cases
 -------------------
@@ -192,86 +205,86 @@ named by its failing case.
      - rob_win
      - starvation at F = 2: the bag at the head of the window waits because
        its sample owns no scratchpad slot
-     - HITS:c_win_wait_slot
+     - ``test-rob``, ``test-rob_gather``, ``test-top``, ``test-top-directed`` (``starve_d16`` and 18 more)
    * - ``c_pool_min_spacing_bf16_d128``
      - pool
      - BF16 at D = 128: a piece enters an accumulator half exactly
        ``FP_ADD_STAGES`` enabled cycles after the previous one
-     - HITS:c_pool_min_spacing_bf16_d128
+     - ``test-pool``
    * - ``c_ia_rd_masked``
      - ia
      - F = 2 after reset: a scratchpad read leaves out the features at or
        above F
-     - HITS:c_ia_rd_masked
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``ecc_clean`` and 18 more)
    * - ``c_ia_start_f_mod_n_1``
      - ia
      - F = 17 at N = 16: a sample with F above N and F mod N = 1 starts, so
        the last diagonal tile is skipped
-     - HITS:c_ia_start_f_mod_n_1
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``f_not_multiple_n8`` and 3 more)
    * - ``c_ow_reject_behind_b``
      - ow
      - a rejected job ends while writes of an earlier job wait for their
        responses
-     - HITS:c_ow_reject_behind_b
+     - ``test-ow``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b`` and 1 more)
    * - ``c_spad_start_next_job``
      - spad
      - the first sample of a job starts behind the last sample of the
        previous job
-     - HITS:c_spad_start_next_job
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``cq_full``, ``cycle_stamps`` and 14 more)
    * - ``c_cmd_table_load_overlap``
      - cmd
      - back-to-back jobs: a table array is loaded into one half of the table
        RAM while the job in the other half runs
-     - HITS:c_cmd_table_load_overlap
+     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``back_to_back_tables`` and 13 more)
    * - ``c_rob_two_ports_done``
      - rob
      - both read ports complete a row in one cycle while the issuer
        allocates and release reads a piece
-     - HITS:c_rob_two_ports_done
+     - ``test-rob``, ``test-rob_gather``
    * - ``c_cmd_cq_reserved``
      - cmd
      - jobs in flight and completion entries together fill the completion
        queue, so no descriptor is fetched
-     - HITS:c_cmd_cq_reserved
+     - ``test-cmd``, ``test-top-directed`` (``cq_full``)
    * - ``c_idx_offset_decreasing``
      - idx
      - a bag's offsets decrease
-     - HITS:c_idx_offset_decreasing
+     - ``test-idx``, ``test-top-directed`` (``empty_bag_mean``)
    * - ``c_win_final_held``
      - rob_win
      - F = 2, D = 64: the piece that completes a sample is held until the
        earlier samples are written
-     - HITS:c_win_final_held
+     - ``test-rob``, ``test-top``, ``test-top-directed`` (``long_bag_first_d64`` and 18 more)
    * - ``c_win_wait_mean_behind_wsum``
      - rob_win
      - a mean bag waits for a weighted-sum bag to leave the accumulators
-     - HITS:c_win_wait_mean_behind_wsum
+     - ``test-rob``
    * - ``c_win_wait_wsum_behind_mean``
      - rob_win
      - a weighted-sum bag waits for a mean bag to leave the accumulators
-     - HITS:c_win_wait_wsum_behind_mean
+     - ``test-rob``
    * - ``c_win_wait_mult_drain``
      - rob_win
      - a weighted-sum bag waits for the mean multiply to drain
-     - HITS:c_win_wait_mult_drain
+     - ``test-rob``, ``test-top``
    * - ``c_win_wait_acc_d_change``
      - rob_win
      - D changes between jobs: a bag waits for accumulators and needs a
        different number of them than the bag admitted before it
-     - HITS:c_win_wait_acc_d_change
+     - ``test-rob``
    * - ``c_idx_offset_rd_err``
      - idx
      - an offset read returns SLVERR or DECERR
-     - HITS:c_idx_offset_rd_err
+     - ``test-idx``, ``test-top-directed`` (``offset_decerr``)
    * - ``c_win_three_beats_bf16_d80``
      - rob_win
      - BF16 at D = 80: a released piece reads three beats
-     - HITS:c_win_three_beats_bf16_d80
+     - ``test-rob``
    * - ``c_rob_rd_err_after_later_range``
      - rob
      - a piece with a read error is released after a piece with an index
        range error of the next sample
-     - HITS:c_rob_rd_err_after_later_range
+     - ``test-rob``, ``test-top-directed`` (``first_error_order``)
 
 Formats, modes and errors
 -------------------------
@@ -294,27 +307,27 @@ and has one bin for every error code set in the job's error bits.
    * - ``cg_pool_format_mode``
      - pool
      - every format with every pooling mode
-     - HITS:cg_pool_format_mode
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized``, ``mean_then_weighted`` and 18 more)
    * - ``cg_cmd_errors``
      - cmd
      - every error code in a job end
-     - HITS:cg_cmd_errors
+     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``first_error_order``, ``ecc_inject`` and 4 more)
    * - ``c_idx_offset_out_of_range``
      - idx
      - an offset is negative or at or above 2^32
-     - HITS:c_idx_offset_out_of_range
+     - ``test-idx``
    * - ``c_idx_index_rd_err``
      - idx_row
      - an index comes from a failed read
-     - HITS:c_idx_index_rd_err
+     - ``test-idx``, ``test-top``
    * - ``c_idx_weight_rd_err``
      - idx_row
      - a weight comes from a failed read
-     - HITS:c_idx_weight_rd_err
+     - ``test-idx``
    * - ``c_spad_ecc_ue``
      - spad
      - a scratchpad read finds a double-bit error
-     - HITS:c_spad_ecc_ue
+     - ``test-spad``, ``test-top-directed`` (``ecc_inject``)
 
 Bursts, queues and slots
 ------------------------
@@ -330,42 +343,42 @@ Bursts, queues and slots
    * - ``c_issue_page_split``
      - issue
      - a row that crosses a 4 KB boundary is read as two bursts
-     - HITS:c_issue_page_split
+     - ``test-rob``, ``test-top``, ``test-top-directed`` (``bf16_d80_unaligned`` and 11 more)
    * - ``c_ow_page_split``
      - ow
      - a write burst is cut short at a 4 KB boundary
-     - HITS:c_ow_page_split
+     - ``test-ow``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``latency_every_f_n8``)
    * - ``c_cmd_cq_full``
      - cmd
      - the completion queue holds 16 entries
-     - HITS:c_cmd_cq_full
+     - ``test-cmd``, ``test-top-directed`` (``cq_full``)
    * - ``c_cmd_jobs_max``
      - cmd
      - four jobs are in flight
-     - HITS:c_cmd_jobs_max
+     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``cq_full`` and 5 more)
    * - ``c_ow_b_wait_max``
      - ow
      - 32 write bursts wait for their responses
-     - HITS:c_ow_b_wait_max
+     - ``test-ow``, ``test-top-directed`` (``desc_err_behind_held_b``)
    * - ``c_spad_both_slots_busy``
      - spad
      - a vector is written into one scratchpad slot while the interaction
        array reads the other
-     - HITS:c_spad_both_slots_busy
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned``, ``cq_full`` and 15 more)
    * - ``c_flat_both_slots_busy``
      - flat
      - both output buffer slots hold a sample
-     - HITS:c_flat_both_slots_busy
+     - ``test-flat``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned``, ``cq_full`` and 17 more)
    * - ``c_spad_gate_held_flat``
      - spad
      - the write that completes a sample is held because no output buffer
        slot is free
-     - HITS:c_spad_gate_held_flat
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``cycle_stamps``, ``desc_err_behind_held_b``, ``ecc_inject`` and 11 more)
    * - ``c_spad_gate_held_ia``
      - spad
      - the write that completes a sample is held because the sequencer is
        still busy
-     - HITS:c_spad_gate_held_ia
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned``, ``cycle_stamps`` and 12 more)
 
 Interleaving in the pooling adders
 ----------------------------------
@@ -385,12 +398,85 @@ pieces are in the adder loop at once, among pieces of one D class.
    * - ``c_pool_interleave_d64``
      - pool
      - D up to 64: pieces of four bags in the loop
-     - HITS:c_pool_interleave_d64
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized`` and 5 more)
    * - ``c_pool_interleave_d128``
      - pool
      - D from 80 to 128: pieces of two bags in the loop
-     - HITS:c_pool_interleave_d128
+     - ``test-pool``
    * - ``c_pool_interleave_d256``
      - pool
      - D above 128: three or more pieces of one bag in the loop
-     - HITS:c_pool_interleave_d256
+     - ``test-pool``
+
+Measured coverage
+=================
+
+The figures below come from the test groups of ``make coverage`` with
+``COV_TOP_BUILDS=small`` and ``make coverage-report``, on 59 run files: every
+unit test group, ``test-macros``, and the ``test-top`` and
+``test-top-directed`` runs on the small build. Every one of the 75 cover
+points was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cmd
+     - 364 of 364 (100%)
+     - 168 of 168 (100%)
+   * - idx
+     - 690 of 690 (100%)
+     - 303 of 303 (100%)
+   * - issue
+     - 135 of 135 (100%)
+     - 58 of 58 (100%)
+   * - rob
+     - 488 of 488 (100%)
+     - 161 of 161 (100%)
+   * - deq
+     - 30 of 30 (100%)
+     - 22 of 22 (100%)
+   * - pool
+     - 102 of 102 (100%)
+     - 57 of 57 (100%)
+   * - spad
+     - 151 of 151 (100%)
+     - 62 of 62 (100%)
+   * - ia
+     - 284 of 284 (100%)
+     - 92 of 92 (100%)
+   * - flat
+     - 158 of 158 (100%)
+     - 73 of 73 (100%)
+   * - ow
+     - 153 of 153 (100%)
+     - 88 of 88 (100%)
+   * - fp
+     - 176 of 176 (100%)
+     - 106 of 106 (100%)
+   * - prims
+     - 123 of 123 (100%)
+     - 66 of 66 (100%)
+   * - total
+     - 2,854 of 2,854 (100%)
+     - 1,256 of 1,256 (100%)
+
+The exclusions remove 33 points. Without them the total is 99.4% of the
+lines and 99.3% of the branches, and the lowest unit is ``flat`` with 94.6%
+of its lines. The packages and ``fsh_top`` have no points of their own.
+
+Cost of coverage
+----------------
+
+A coverage build costs more CPU time than a plain one. ``make test-ia``
+took 203 s of CPU time plain and 273 s with ``COVERAGE=1`` (three testbench
+builds and their runs). The coverage build of the small ``tb_top`` took
+1,415 s of CPU time, while the four ``test-top`` runs on it took 26 s. The
+coverage builds of the default and mid ``tb_top`` were stopped unfinished
+after more than 5,700 s and 2,100 s of CPU time, which is why
+``COV_TOP_BUILDS`` names the small build only. A plain ``tb_top`` build was
+not timed. These figures were taken on a shared, loaded machine, so they
+compare with each other but not with another machine.

@@ -7,15 +7,29 @@ COV_EXCLUSIONS := dv/cov/exclusions.tsv
 COV_PLAN       := doc/verification.rst
 COV_MIN        := 90
 
+# Builds of tb_top that are instrumented in a coverage run. The others stay plain,
+# because the coverage builds of tb_top take most of the CPU time of a coverage run.
+COV_TOP_BUILDS ?= small
+COV_TOP_PLAIN   = $(filter-out $(COV_TOP_BUILDS),$(TOP_BUILDS))
+
+VLT_FLAGS_PLAIN := $(VLT_FLAGS)
+VLT_RUN_PLAIN   := $(VLT_RUN)
+
 # Give every run its own coverage file, named after the make target that
 # runs it. mktemp creates the file empty, so a run that never reaches its
 # end leaves an empty file, which the report rejects. VLT_RUN becomes a
 # recursive variable here, so that $@ is the target of the recipe using it.
 ifeq ($(COVERAGE),1)
-VLT_FLAGS     += --coverage-line --coverage-user
-VLT_RUN_PLAIN := $(VLT_RUN)
-VLT_RUN        = $(VLT_RUN_PLAIN) +verilator+coverage+file+$$(mkdir -p $(COV_DAT_DIR) && \
-                 mktemp --suffix=.dat $(COV_DAT_DIR)/$(subst /,-,$@).XXXXXX)
+VLT_FLAGS += --coverage-line --coverage-user
+VLT_RUN    = $(VLT_RUN_PLAIN) +verilator+coverage+file+$$(mkdir -p $(COV_DAT_DIR) && \
+             mktemp --suffix=.dat $(COV_DAT_DIR)/$(subst /,-,$@).XXXXXX)
+
+# Keep the other top-level builds plain, with the gather measurement and the top
+# level on the macro models, which need a tb_top of their own. The unit tests and
+# the instrumented build reach the RTL they run.
+$(addprefix top-build/,$(COV_TOP_PLAIN)) measure-gather test-top-macros: VLT_FLAGS := $(VLT_FLAGS_PLAIN)
+$(addprefix top-directed-run/,$(addsuffix /%,$(COV_TOP_PLAIN))): VLT_RUN = $(VLT_RUN_PLAIN)
+$(if $(filter default,$(COV_TOP_PLAIN)),measure-overlap) measure-gather test-top-macros: VLT_RUN = $(VLT_RUN_PLAIN)
 endif
 
 # Rebuild the testbenches kept as file targets when the Verilator flags change

@@ -26,8 +26,9 @@ UNITS = [
     ("pkg", r"fsh_.*pkg"),
 ]
 
-# Verilator puts no points into package functions, so the packages may have none
-OPTIONAL_UNITS = {"pkg"}
+# Verilator puts no points into package functions or continuous assignments,
+# so the packages and fsh_top, which holds only instances, may have none
+OPTIONAL_UNITS = {"pkg", "top"}
 
 LINE_KINDS = {"block"}
 BRANCH_KINDS = {"if", "elsif", "else", "case"}

@@ -30,15 +30,38 @@ $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_top $(TOP_PARAMS_$
   > $(1)/build.log 2>&1; echo $$? > $(1)/build.rc
 endef
 
+# Build tb_top once per tested build for test-top, test-top-directed and measure-overlap.
+# Groups started in parallel by make test wait on the build's lock, and the one that gets
+# it second finds the build current and skips it. A failed build is tried again.
+TOP_BUILD_JOBS ?= 3
+TOP_BUILD_DEPS  = $(TOP_RTL) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) $(TOP_DIR)/test.mk
+TOP_SHARED      := $(addprefix top-build/,$(TOP_BUILDS))
+
+.PHONY: top-builds $(TOP_SHARED)
+top-builds:
+	@$(MAKE) --no-print-directory -j$(TOP_BUILD_JOBS) $(TOP_SHARED)
+
+$(TOP_SHARED): top-build/%:
+	@mkdir -p $(TOP_BUILD)/$*
+	@exec 9> $(TOP_BUILD)/$*.lock; flock 9; \
+	dir=$(TOP_BUILD)/$*; flags='$(VLT_FLAGS) $(TOP_PARAMS_$*) $(TOP_DEFINES)'; \
+	if [ "$$(cat $$dir/build.rc 2>/dev/null)" = 0 ] && [ "$$(cat $$dir/build.flags 2>/dev/null)" = "$$flags" ] && \
+	   [ -z "$$(find $(TOP_BUILD_DEPS) -newer $$dir/build.rc)" ]; then \
+	  echo "top: tb_top of the $* build is current"; \
+	else \
+	  echo "top: building tb_top, $* build"; rm -f $$dir/build.flags; \
+	  $(call top_verilate,$$dir,$*); \
+	  echo "$$flags" > $$dir/build.flags; \
+	  echo "top: tb_top of the $* build done, exit $$(cat $$dir/build.rc)"; \
+	fi
+
+# Start every build, then run each build's jobs as soon as its own build is done
 .PHONY: test-top
 test-top:
-	@mkdir -p $(addprefix $(TOP_BUILD)/,$(TOP_BUILDS))
-	@echo "top: building tb_top, default, small and mid builds"
-	@{ $(call top_verilate,$(TOP_BUILD)/default,default); } & \
-	 { $(call top_verilate,$(TOP_BUILD)/small,small); } & \
-	 { $(call top_verilate,$(TOP_BUILD)/mid,mid); } & wait
-	@failed=""; \
+	@$(MAKE) --no-print-directory top-builds & \
+	failed=""; \
 	for build in $(TOP_BUILDS); do \
+	  $(MAKE) --no-print-directory top-build/$$build; \
 	  if [ "$$(cat $(TOP_BUILD)/$$build/build.rc)" != 0 ]; then \
 	    tail -n 30 $(TOP_BUILD)/$$build/build.log; \
 	    echo "top: $$build build failed, see $(TOP_BUILD)/$$build/build.log"; \
@@ -59,7 +82,8 @@ test-top:
 	    fi; \
 	    cat $$dir.gen.log; \
 	    echo "top: $$build build, $$run: running seed $$seed $$extra"; \
-	    { timeout $(TOP_TIMEOUT) $(TOP_BUILD)/$$build/obj/tb_top $(VLT_RUN) +verilator+seed+$$seed \
+	    case " $(COV_TOP_PLAIN) " in *" $$build "*) args="$(VLT_RUN_PLAIN)";; *) args="$(VLT_RUN)";; esac; \
+	    { timeout $(TOP_TIMEOUT) $(TOP_BUILD)/$$build/obj/tb_top $$args +verilator+seed+$$seed \
 	        +case=$$dir $$extra; echo $$? > $$dir/run.rc; } 2>&1 | tee $$dir/run.log; \
 	    if [ "$$(cat $$dir/run.rc)" != 0 ] || ! grep -q '^PASS top' $$dir/run.log; then \
 	      echo "top: $$build build, $$run: FAILED (exit $$(cat $$dir/run.rc)), see $$dir/run.log"; \
@@ -67,6 +91,7 @@ test-top:
 	    fi; \
 	  done; \
 	done; \
+	wait; \
 	if [ -n "$$failed" ]; then echo "FAIL top:$$failed"; exit 1; fi; \
 	echo "PASS top"
 
@@ -105,19 +130,14 @@ endef
 
 .PHONY: test-top-directed
 test-top-directed:
-	@mkdir -p $(addprefix $(TOP_DIRECTED_BUILD)/,$(TOP_BUILDS))
-	@echo "top-directed: building tb_top, default, small and mid builds"
-	@{ $(call top_verilate,$(TOP_DIRECTED_BUILD)/default,default); } & \
-	 { $(call top_verilate,$(TOP_DIRECTED_BUILD)/small,small); } & \
-	 { $(call top_verilate,$(TOP_DIRECTED_BUILD)/mid,mid); } & wait
+	@echo "top-directed: running $(words $(TOP_DIRECTED_RUNS)) cases, $(TOP_DIRECTED_JOBS) at a time"
+	@$(MAKE) --no-print-directory -j$(TOP_DIRECTED_JOBS) $(addprefix top-directed-build/,$(TOP_BUILDS))
 	@for build in $(TOP_BUILDS); do \
-	  if [ "$$(cat $(TOP_DIRECTED_BUILD)/$$build/build.rc)" != 0 ]; then \
-	    tail -n 30 $(TOP_DIRECTED_BUILD)/$$build/build.log; \
-	    echo "top-directed: $$build build failed, see $(TOP_DIRECTED_BUILD)/$$build/build.log"; \
+	  if [ "$$(cat $(TOP_BUILD)/$$build/build.rc)" != 0 ]; then \
+	    tail -n 30 $(TOP_BUILD)/$$build/build.log; \
+	    echo "top-directed: $$build build failed, see $(TOP_BUILD)/$$build/build.log"; \
 	  fi; \
 	done
-	@echo "top-directed: running $(words $(TOP_DIRECTED_RUNS)) cases, $(TOP_DIRECTED_JOBS) at a time"
-	@$(MAKE) --no-print-directory -j$(TOP_DIRECTED_JOBS) $(TOP_DIRECTED_RUNS)
 	@failed=""; \
 	for run in $(patsubst top-directed-run/%,%,$(TOP_DIRECTED_RUNS)); do \
 	  if ! grep -q '^PASS' $(TOP_DIRECTED_BUILD)/$$run/result 2>/dev/null; then failed="$$failed $$run"; fi; \
@@ -125,10 +145,17 @@ test-top-directed:
 	if [ -n "$$failed" ]; then echo "FAIL top-directed:$$failed"; exit 1; fi; \
 	echo "PASS top-directed"
 
+# Run each build's cases as soon as its own build is done. The case runs share the
+# job slots of the parent make.
+.PHONY: $(addprefix top-directed-build/,$(TOP_BUILDS))
+$(addprefix top-directed-build/,$(TOP_BUILDS)): top-directed-build/%:
+	@$(MAKE) --no-print-directory top-build/$*
+	@$(MAKE) --no-print-directory $(filter top-directed-run/$*/%,$(TOP_DIRECTED_RUNS))
+
 .PHONY: $(TOP_DIRECTED_RUNS)
 $(TOP_DIRECTED_RUNS): top-directed-run/%:
 	@echo "top-directed: $*: running"
-	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_DIRECTED_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*)
+	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*)
 
 # Performance measurements on the default build. The gather figure is taken at the pooling
 # unit input, so its build reads the engine's internal nets
@@ -139,12 +166,20 @@ measure: measure-gather measure-overlap
 TESTS += measure
 test-measure: measure
 
-measure-gather measure-overlap: measure-%:
-	@mkdir -p $(BUILD)/measure-$*/default
-	@echo "measure-$*: building tb_top, default build"
-	@$(call top_verilate,$(BUILD)/measure-$*/default,default,$(if $(filter gather,$*),+define+FSH_PERF_NETS))
-	@if [ "$$(cat $(BUILD)/measure-$*/default/build.rc)" != 0 ]; then \
-	  tail -n 30 $(BUILD)/measure-$*/default/build.log; echo "measure-$*: build failed"; fi
-	@echo "measure-$*: running measure_$*"
-	@$(call top_run_case,$(BUILD)/measure-$*/default/run,$(BUILD)/measure-$*/default,measure_$*,measure-$*)
-	@grep -q '^PASS' $(BUILD)/measure-$*/default/run/result
+measure-gather:
+	@mkdir -p $(BUILD)/measure-gather/default
+	@echo "measure-gather: building tb_top, default build"
+	@$(call top_verilate,$(BUILD)/measure-gather/default,default,+define+FSH_PERF_NETS)
+	@if [ "$$(cat $(BUILD)/measure-gather/default/build.rc)" != 0 ]; then \
+	  tail -n 30 $(BUILD)/measure-gather/default/build.log; echo "measure-gather: build failed"; fi
+	@echo "measure-gather: running measure_gather"
+	@$(call top_run_case,$(BUILD)/measure-gather/default/run,$(BUILD)/measure-gather/default,measure_gather,measure-gather)
+	@grep -q '^PASS' $(BUILD)/measure-gather/default/run/result
+
+# Run the overlap case on the shared default build
+measure-overlap: top-build/default
+	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
+	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-overlap: build failed"; fi
+	@echo "measure-overlap: running measure_overlap"
+	@$(call top_run_case,$(BUILD)/measure-overlap/default/run,$(TOP_BUILD)/default,measure_overlap,measure-overlap)
+	@grep -q '^PASS' $(BUILD)/measure-overlap/default/run/result
