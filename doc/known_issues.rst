@@ -15,23 +15,18 @@ Timing and sign-off
 
    * - Item
      - Reason
-   * - ``fsh_spad`` misses setup by 362 ps at the slow corner before
-       placement (48 endpoints, ``make synth-fsh_spad``)
-     - The registered write address drives the address pins of 48
-       ``fakeram7_256x32`` macros (16 banks of three) through one
-       unbuffered gate. A registered address per slot or per bank group
-       would remove the fanout. Not yet fixed in the RTL.
-   * - ``fsh_pool`` does not synthesize, so ``make synth`` fails
-     - Its accumulators and plain-term delay line are arrays of 2,048-bit
-       words read at a variable index. Yosys infers them as memories over
-       the flow's 4,096-bit limit, and as packed arrays its check pass does
-       not finish. Per-entry registers with a one-hot write enable and an
-       AND-OR read would avoid both.
-   * - The top level is not timed as one netlist
-     - Unit netlists were linked by hand with an empty ``fsh_pool``, and
-       the worst path across units was +784.7 ps. Every path through the
-       pooling unit, including the common enable ``pool_pipe_en`` back to
-       the dequantizer and the release register, is not timed.
+   * - ``fsh_pool`` and the linked top miss setup before placement
+       (-1758.8 ps and -5963.7 ps, ``make synth-fsh_pool`` and
+       ``make synth-fsh_top SYN_RELINK=1``)
+     - Every failing endpoint lies behind one of two nets that reach the
+       arithmetic part netlists unbuffered: the common enable
+       ``pool_pipe_en`` (1,549 pins, now a flop output) and the weight
+       select in front of the 64 pooling multipliers (576 pins). With a
+       300 ps buffer tree assumed on the enable, its paths meet by
+       611.2 ps. The weight select stays at -1531 ps, and a buffer tree
+       would bring the path to about 1.66 ns. Registering the select would
+       add a stage to every weighted and mean term. No placed figure
+       exists for either net.
    * - Post-synthesis timing leaves out wires, clock skew, hold, the fast
        corner and the reset
      - Timing is taken before placement with an ideal clock and
@@ -53,11 +48,17 @@ Timing and sign-off
        its checks yet, and the pooling unit and dequantizer take no size
        parameter, so only their arithmetic parts are planned for layout.
        The netlist checks (``dv/gate/``) ran only for ``fsh_ow``.
-   * - ``make coverage`` has not been run over every test group, and CI
-       does not run it
-     - Line and branch figures exist only for ``fsh_cmd`` and the
-       primitives (99.8% and 99.1%). The cover points of the test plan are
-       written but not yet all run.
+   * - Coverage counts only the small build's top-level runs
+     - The default and mid top-level runs, ``measure-gather`` and
+       ``test-top-macros`` run on plain builds, because coverage builds of
+       the default and mid tb_top took more than 5,700 s and 2,100 s of
+       CPU and were stopped.
+   * - Two coverage exclusions rest on reasoning
+     - ``fsh_cmd_fetch.sv`` line 484 and ``fsh_rob_bagq.sv`` lines 109 to
+       110 are excluded as unreachable by argument, not by proof.
+   * - ``test-rob_gather`` repeats a testbench build
+     - It builds the same tb_rob as the two-port configuration of
+       ``test-rob``.
    * - The release-order proof covers two features a sample
      - ``make formal`` proves the release order by induction with the
        issuer, both read ports and the reorder buffer, but the harness

@@ -41,9 +41,10 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-The design is not released. Timing closure, coverage, the release-order
-proof and layout are still open, and `doc/known_issues.rst` lists every open
-item, failing check and missed target.
+The design is not released. Timing of the pooling unit's two broadcast
+nets is not closed, layout is incomplete and the release-order proof covers
+two features a sample. `doc/known_issues.rst` lists every open item, failing
+check and missed target.
 
 | Feature | State |
 |---|---|
@@ -65,6 +66,7 @@ item, failing check and missed target.
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
 | Bit-exact results | at least 99% of jobs | 100% of 3,165 jobs: seeds 1 to 160 and the directed cases on each build, default 1,111 of 1,111, small 1,054 of 1,054, mid 1,000 of 1,000, with both stamps checked to the cycle | `make regress` |
+| Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 8 listed exclusions (99.4% and 99.3% in total without them), 75 of 75 cover points | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
 
 K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
@@ -79,54 +81,61 @@ and times it with OpenSTA at the slow corner against one 2,500 ps clock
 (`syn/config.mk`, `syn/constraints.sdc`). Ports get 500 ps of external delay.
 The timing is taken before placement, with an ideal clock, no wire
 parasitics and high-fanout nets not yet buffered, and the reset is not timed.
-The interaction array and the dequantizer are too large to synthesize flat
-here, so their arithmetic parts are synthesized alone and linked as
-netlists.
+The interaction array, the dequantizer and the pooling unit are too large to
+synthesize flat here, so their arithmetic parts are synthesized alone and
+linked as netlists, and the top is linked from the unit netlists.
 
-| Unit | Cells | Macros | Worst setup slack (ps) |
-|---|---|---|---|
-| `fsh_cmd` | 34,708 | 0 | 1412.0 |
-| `fsh_idx` | 93,007 | 36 | 579.7 |
-| `fsh_issue` | 8,226 | 0 | 1463.4 |
-| `fsh_rob` | 118,510 | 74 | 406.3 |
-| `fsh_deq` (from parts) | 492,422 | 0 | 526.3 |
-| `fsh_pool` | not synthesized | | |
-| `fsh_spad` | 57,319 | 96 | -362.3 (48 endpoints) |
-| `fsh_ia` (from parts) | 991,329 | 0 | 1310.0 |
-| `fsh_flat` | 24,082 | 32 | 1256.3 |
-| `fsh_ow` | 32,852 | 0 | 1400.0 |
+| Design | Cells | Macros | Worst setup slack (ps) | Make target |
+|---|---|---|---|---|
+| `fsh_cmd` | 34,708 | 0 | 1412.0 | `make synth-fsh_cmd` |
+| `fsh_idx` | 93,007 | 36 | 579.7 | `make synth-fsh_idx` |
+| `fsh_issue` | 8,226 | 0 | 1463.4 | `make synth-fsh_issue` |
+| `fsh_rob` | 118,510 | 74 | 406.3 | `make synth-fsh_rob` |
+| `fsh_deq` (from parts) | 492,422 | 0 | 526.3 | `make synth-fsh_deq` |
+| `fsh_pool` (from parts) | 588,136 | 0 | -1758.8 (46,415 endpoints) | `make synth-fsh_pool` |
+| `fsh_spad` | 58,391 | 96 | 920.8 | `make synth-fsh_spad` |
+| `fsh_ia` (from parts) | 991,329 | 0 | 1310.0 | `make synth-fsh_ia` |
+| `fsh_flat` | 24,082 | 32 | 1256.3 | `make synth-fsh_flat` |
+| `fsh_ow` | 32,852 | 0 | 1400.0 | `make synth-fsh_ow` |
+| `fsh_top` (linked) | 2,441,668 | 238 | -5963.7 (80,494 endpoints) | `make synth-fsh_top SYN_RELINK=1` |
 
-Each row was measured with `make synth-<unit>`. The `fsh_cmd` and `fsh_issue`
-rows predate the last start-stamp change (71 flops). `fsh_pool` does not get
-through synthesis and `fsh_spad` fails setup, so `make synth` fails, and the
-top level has not been timed as one netlist. Unit netlists linked by hand
-without the pooling unit gave +784.7 ps on the paths between units, but
-every path through the pooling unit, including its common pipeline enable,
-is untimed. No clock figure is claimed.
+The `fsh_cmd` and `fsh_issue` rows predate the last start-stamp change (71
+flops). Every failing endpoint lies behind one of two nets that reach the
+arithmetic part netlists with no buffer before placement: the common enable
+`pool_pipe_en` (1,549 pins, driven by the pooling unit's skid flop) and the
+weight select in front of the pooling unit's 64 multipliers (576 pins). With
+a 300 ps buffer tree assumed on the enable (OpenSTA `set_assigned_delay`),
+every path through it meets by 611.2 ps, and the weight select stays the
+worst path at -1531 ps. Its own delay is 1,866 ps through one AO21x1, and
+with a buffer tree the path from the dequantizer's weight flop into the
+first multiplier stage would take about 1.66 ns. No clock figure is claimed
+until a placed run of the pooling unit exists.
 
 ## Running the tests
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
-with bitwuzla, GNU make, ccache and Python 3.11 with the packages in
+with bitwuzla, GNU make, ccache, `flock`, `/usr/bin/time` and Python 3.11 with the packages in
 `dv/requirements.txt`. The continuous integration script `.ci/run` installs
 the missing Debian packages and the Python packages into `build/venv`,
 checks every tool, and then runs the test command:
 
 ```
-make lint test elab formal mutants mutants-equiv
+make lint coverage elab formal mutants mutants-equiv
 ```
 
 It runs these in three parallel chains sized from `nproc`, compiles every
 Verilator build through ccache, and ends with each stage's wall and CPU
-time. `make coverage` is not yet part of the run.
+time. The test stage runs every test group with coverage
+(`make coverage-clean test COVERAGE=1`), and the coverage stage reports on
+those runs (`make coverage-report`), so the tests run once.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds. Waivers and their reasons are in `rtl/lint.vlt` or inline. |
 | `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
-| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Outside CI for now. |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Only the small tb_top build is instrumented (`COV_TOP_BUILDS`). |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
-| `make formal` | SymbiYosys proofs at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs). `doc/formal.rst` gives the harnesses, sizes and depths. |
+| `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs; the release order at F = 2). `doc/formal.rst` gives the harnesses, sizes and tasks. |
 | `make mutants` | The 30 one-line faults of `dv/mutants/table.tsv`, each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs and every directed case on all three builds, scored job by job; prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
