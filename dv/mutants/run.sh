@@ -96,9 +96,11 @@ PY
     return
   fi
 
-  # A wall-clock time-out is no kill, so it is reported as a row that could not run
+  # A wall-clock time-out is no kill, so it is reported as a row that could not run.
+  # The limit covers a tb_top build on a loaded two-core machine, because the
+  # testbench's own cycle watchdog ends a hung simulation long before it.
   local start=$SECONDS
-  timeout "${MUTANT_TIMEOUT:-1800}" make -C "$copy" --no-print-directory "$test" BUILD=build \
+  timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" --no-print-directory "$test" BUILD=build \
     PYTHON="${PYTHON:-python3}" > "$copy/run.log" 2>&1
   local rc=$? took=$((SECONDS - start))
 
