@@ -44,10 +44,61 @@ Timing and sign-off
        INT4 scale, although the quantized value has at most eight
        significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
-     - Layout runs unit by unit at reduced sizes. No run has passed all of
-       its checks yet, and the pooling unit and dequantizer take no size
-       parameter, so only their arithmetic parts are planned for layout.
-       The netlist checks (``dv/gate/``) ran only for ``fsh_ow``.
+     - Seven of the sixteen runs are laid out and pass every check
+       (``fp32_add``, ``fp32_mul``, ``idx_bag``, ``rob_bagq``, ``issue``,
+       ``idx_row``, ``rob_win``). The other runs, which hold most of the logic (``ow``,
+       ``cmd``, ``flat``, ``ia``, ``spad``, ``rob_rport``, ``idx_list``,
+       ``idx_walk``, ``idx_off``), have not been laid out. At the measured
+       rate on the shared machine (87 minutes for 13,900 cells with three
+       threads) the largest take several hours each.
+   * - Hold slack at the fast corner is thin where RAM macros sit
+     - With the 20 ps repair margin, ``idx_row`` ends at 8.5 ps, ``rob_bagq``
+       at 12.4 ps and ``rob_win`` at 14.2 ps of fast-corner hold, every one on
+       a write-data input of a register-file macro, because the detailed route
+       takes back up to 11.5 ps. A larger run can lose more.
+   * - Four runs were laid out before the hold margin was added
+     - ``fp32_add``, ``fp32_mul``, ``idx_bag`` and ``issue`` were laid out with
+       a hold repair margin of 0 ps and passed. They have not been run again
+       with the 20 ps margin that ``syn/config.mk`` now sets.
+   * - The pooling and dequantizing units are laid out only as their
+       floating-point parts
+     - ``fsh_pool`` and ``fsh_deq`` hold 64 lanes (``POOL_LANES``) and take no
+       lane parameter. Their lane control, alignment and accumulator registers
+       outside ``fsh_fp32_mul`` and ``fsh_fp32_add`` are not laid out.
+   * - The reorder buffer and index unit are laid out only as their submodules
+     - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs,
+       and ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
+       table sizes are package constants. Logic in ``fsh_rob`` and ``fsh_idx``
+       themselves (for example the ID free table and the order FIFO) is not
+       laid out.
+   * - The scratchpad would be laid out at a size no test runs
+     - ``fsh_spad`` shrinks only to 42,759 cells at ARRAY_N 2, D_MAX 256,
+       F_MAX 64. Smaller D_MAX and F_MAX put its RAMs under 4,096 bits, so they
+       become flops (225,062 cells at the small build).
+   * - The netlist checks cover one small run
+     - ``make gate`` was run on the ``fsh_rob_bagq`` layout only, a queue of
+       3,316 cells with two control outputs. ``dv/gate/`` has a reset
+       testbench for ``fsh_ow`` too, but that run has not been laid out.
+   * - Zero-delay netlist simulation
+     - ``make gate-top`` runs without SDF and with two-state sequential cell
+       models, so it checks function, not timing or X propagation. X is checked
+       only by ``make gate-reset``.
+   * - The fast corner misses some arcs of the slow corner's cells
+     - OpenSTA warns (STA-1111) that the fast-corner XOR, XNOR and half-adder
+       cells have timing arcs that the slow-corner libraries lack. STA keeps the
+       arcs of the first library read, so those arcs of the fast corner are not
+       timed.
+   * - The RAM macros have one library for both corners
+     - The fakeram and fakeregfile libraries are read at both corners, so the
+       macro timing does not change from WC to BC.
+   * - ``make pnr-check`` does not judge slew, capacitance, fanout or antenna
+       reports
+     - It fails only on unrouted nets, router DRC and setup or hold slack.
+   * - Each port is timed against the clock pin of one flop
+     - Under ``FSH_LAYOUT`` the port delays refer to the clock pin of the first
+       flop that STA lists, which stands for the far flop in ``fsh_top``. A
+       unit's real neighbour may sit on a leaf of the clock tree with a
+       different insertion delay.
    * - Coverage counts only the small build's top-level runs
      - The default and mid top-level runs, ``measure-gather`` and
        ``test-top-macros`` run on plain builds, because coverage builds of

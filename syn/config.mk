@@ -31,3 +31,9 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  ?= 40
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
+
+# Repair hold to 20 ps at clock tree synthesis and global routing, because
+# the parasitics of the detailed route take back a few picoseconds of it.
+# The RAM macros ask 50 ps of hold at both corners, so their inputs are the
+# first to fail at the fast corner.
+export HOLD_SLACK_MARGIN ?= 20

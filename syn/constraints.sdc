@@ -36,11 +36,13 @@ set_output_delay -min $io_min -clock clk {*}$io_reference [all_outputs]
 # Cut setup and recovery on every path from the reset before placement,
 # because its fanout (over 4,000 pins at the top) is still unbuffered here.
 # The reset is synchronized in fsh_rst_sync and its tree is built and timed
-# at placement. A unit sees the reset at its port, the top at the
-# synchronizer flops.
-set_false_path -setup -from [get_ports rst_n]
-set reset_sync_regs [get_cells -quiet u_rst_sync*]
-if {[llength $reset_sync_regs] > 0} {
-  set_false_path -setup -from $reset_sync_regs
+# at placement, so layout runs (FSH_LAYOUT) keep these checks. A unit sees
+# the reset at its port, the top at the synchronizer flops.
+if {![info exists ::env(FSH_LAYOUT)]} {
+  set_false_path -setup -from [get_ports rst_n]
+  set reset_sync_regs [get_cells -quiet u_rst_sync*]
+  if {[llength $reset_sync_regs] > 0} {
+    set_false_path -setup -from $reset_sync_regs
+  }
+  set_false_path -setup -to [all_registers -async_pins]
 }
-set_false_path -setup -to [all_registers -async_pins]

@@ -9,34 +9,48 @@ PNR_CORES  ?= 4
 # apart from edits made while it runs.
 PNR_SOURCE ?= $(CURDIR)
 
-# Layout runs, one at a time in this order
-PNR_RUNS ?= ow cmd issue flat ia rob idx spad fp32_mul fp32_add
+# Layout runs, one at a time, smallest first
+PNR_RUNS ?= fp32_add rob_bagq idx_bag fp32_mul issue idx_row rob_win idx_off \
+            idx_walk flat idx_list rob_rport ow ia cmd spad
 
 # Run design and build parameters. A run takes the default build unless it
 # would pass about 40,000 cells, because 60,000 cells take 18 GB to route.
-# Larger units shrink only their build parameters, to a size that a unit or
-# top-level test also runs. The pooling and dequantizing units take no
-# parameter, so only their arithmetic parts are laid out.
-PNR_DESIGN_ow       = fsh_ow
-PNR_PARAMS_ow       =
-PNR_DESIGN_cmd      = fsh_cmd
-PNR_PARAMS_cmd      = NUM_RD_PORTS 2 IDS_PER_PORT 64 ARRAY_N 16 D_MAX 256 F_MAX 64
-PNR_DESIGN_issue    = fsh_issue
-PNR_PARAMS_issue    = NUM_RD_PORTS 2 IDS_PER_PORT 64
-PNR_DESIGN_flat     = fsh_flat
-PNR_PARAMS_flat     = ARRAY_N 16 D_MAX 256 F_MAX 64
-PNR_DESIGN_ia       = fsh_ia
-PNR_PARAMS_ia       = ARRAY_N 2 D_MAX 16 F_MAX 6
-PNR_DESIGN_rob      = fsh_rob
-PNR_PARAMS_rob      = NUM_RD_PORTS 1 IDS_PER_PORT 4
-PNR_DESIGN_idx      = fsh_idx
-PNR_PARAMS_idx      = D_MAX 64 F_MAX 16
-PNR_DESIGN_spad     = fsh_spad
-PNR_PARAMS_spad     = ARRAY_N 8 D_MAX 64 F_MAX 16
-PNR_DESIGN_fp32_mul = fsh_fp32_mul
-PNR_PARAMS_fp32_mul =
-PNR_DESIGN_fp32_add = fsh_fp32_add
-PNR_PARAMS_fp32_add =
+# The array and scratchpad shrink their build parameters. The reorder buffer
+# and index units stay large at any build, and the pooling and dequantizing
+# units take no parameter, so their submodules are laid out one by one with
+# the parameters their parent gives them.
+PNR_DESIGN_ow        = fsh_ow
+PNR_PARAMS_ow        =
+PNR_DESIGN_cmd       = fsh_cmd
+PNR_PARAMS_cmd       = NUM_RD_PORTS 2 IDS_PER_PORT 64 ARRAY_N 16 D_MAX 256 F_MAX 64
+PNR_DESIGN_issue     = fsh_issue
+PNR_PARAMS_issue     = NUM_RD_PORTS 2 IDS_PER_PORT 64
+PNR_DESIGN_flat      = fsh_flat
+PNR_PARAMS_flat      = ARRAY_N 16 D_MAX 256 F_MAX 64
+PNR_DESIGN_ia        = fsh_ia
+PNR_PARAMS_ia        = ARRAY_N 2 D_MAX 16 F_MAX 6
+PNR_DESIGN_spad      = fsh_spad
+PNR_PARAMS_spad      = ARRAY_N 2 D_MAX 256 F_MAX 64
+PNR_DESIGN_rob_rport = fsh_rob_rport
+PNR_PARAMS_rob_rport = PORT 0 IDS_PER_PORT 4
+PNR_DESIGN_rob_win   = fsh_rob_win
+PNR_PARAMS_rob_win   = NUM_RD_PORTS 1
+PNR_DESIGN_rob_bagq  = fsh_rob_bagq
+PNR_PARAMS_rob_bagq  =
+PNR_DESIGN_idx_list  = fsh_idx_list
+PNR_PARAMS_idx_list  =
+PNR_DESIGN_idx_walk  = fsh_idx_walk
+PNR_PARAMS_idx_walk  =
+PNR_DESIGN_idx_off   = fsh_idx_off
+PNR_PARAMS_idx_off   =
+PNR_DESIGN_idx_row   = fsh_idx_row
+PNR_PARAMS_idx_row   =
+PNR_DESIGN_idx_bag   = fsh_idx_bag
+PNR_PARAMS_idx_bag   =
+PNR_DESIGN_fp32_mul  = fsh_fp32_mul
+PNR_PARAMS_fp32_mul  =
+PNR_DESIGN_fp32_add  = fsh_fp32_add
+PNR_PARAMS_fp32_add  =
 
 # ORFS call for one run
 pnr_orfs = FSH_LAYOUT=1 $(MAKE) --no-print-directory -C $(FLOW_HOME) \

@@ -13,8 +13,8 @@ module DFFASRHQNx1_ASAP7_75t_R (
     input CLK
 );
   always @(posedge CLK or negedge RESETN or negedge SETN)
-    if (!RESETN) QN <= 1'b1;
-    else if (!SETN) QN <= 1'b0;
+    if (!SETN) QN <= 1'b0;
+    else if (!RESETN) QN <= 1'b1;
     else QN <= ~D;
 endmodule
 

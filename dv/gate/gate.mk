@@ -1,6 +1,6 @@
 # Netlist simulation of one laid-out unit
 
-GATE_RUN      ?= ow
+GATE_RUN      ?= rob_bagq
 GATE_DESIGN    = $(PNR_DESIGN_$(GATE_RUN))
 GATE_STAGE    ?= 6_final
 GATE_NETLIST  ?= $(PNR_WORK)/results/asap7/$(GATE_DESIGN)/$(GATE_RUN)/$(GATE_STAGE).v
@@ -15,6 +15,10 @@ GATE_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS     = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_CELLS_VLT = $(filter-out $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GATE_CELLS)) dv/gate/asap7_seq.v
 
+# Models of the RAM macros the netlist instantiates
+GATE_MACROS    = $(foreach m,$(basename $(notdir $(wildcard dv/macros/fake*.sv))),\
+                   $(if $(shell grep -qw $(m) $(GATE_NETLIST) 2>/dev/null && echo y),dv/macros/$(m).sv))
+
 .PHONY: gate gate-reset gate-top gate-top-run gate-netlist
 
 gate: gate-reset gate-top
@@ -23,7 +27,7 @@ gate-netlist:
 	@test -n "$(GATE_DESIGN)" || { echo "gate: no layout run named $(GATE_RUN)"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "gate: FAIL, no netlist $(GATE_NETLIST)"; exit 1; }
-	@echo "gate: $(GATE_DESIGN) netlist $(GATE_NETLIST)"
+	@echo "gate: $(GATE_DESIGN) netlist $(GATE_NETLIST)$(if $(strip $(GATE_MACROS)), with models $(strip $(GATE_MACROS)))"
 
 # Leave reset from unknown state with every control output known
 gate-reset: gate-netlist
@@ -31,7 +35,7 @@ gate-reset: gate-netlist
 	@mkdir -p $(GATE_WORK)
 	@echo "gate-reset: compiling with Icarus"
 	@$(IVERILOG) -g2012 -o $(GATE_WORK)/reset.vvp rtl/fsh_pkg.sv dv/gate/tb_reset_$(GATE_RUN).sv \
-	  $(GATE_NETLIST) $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 || \
+	  $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 || \
 	  { cat $(GATE_WORK)/reset_build.log; echo "gate-reset: FAIL, build"; exit 1; }
 	@echo "gate-reset: running"
 	@timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE_WORK)/reset.vvp | tee $(GATE_WORK)/reset.log
@@ -42,7 +46,7 @@ gate-reset: gate-netlist
 gate-top: gate-netlist
 	@mkdir -p $(GATE_WORK)/top
 	@{ grep -vx 'rtl/$(GATE_DESIGN).sv' rtl/fsh.f; echo $(GATE_NETLIST); \
-	   printf '%s\n' $(GATE_CELLS_VLT); } > $(GATE_WORK)/top/fsh.f
+	   printf '%s\n' $(GATE_MACROS) $(GATE_CELLS_VLT); } > $(GATE_WORK)/top/fsh.f
 	@$(MAKE) --no-print-directory gate-top-run TOP_FILELIST=$(GATE_WORK)/top/fsh.f
 
 gate-top-run:

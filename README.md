@@ -111,6 +111,107 @@ with a buffer tree the path from the dequantizer's weight flop into the
 first multiplier stage would take about 1.66 ns. No clock figure is claimed
 until a placed run of the pooling unit exists.
 
+### Layout
+
+`make pnr` lays out the units with the stock OpenROAD flow scripts on ASAP7,
+one run at a time, and then runs the netlist checks. You need `FLOW_HOME` set
+to the flow scripts, Icarus Verilog and Verilator. Every run reads the same
+set-up (`syn/config.mk`, `syn/constraints.sdc` and the RAM macros of
+`syn/macros.mk`) with one 2,500 ps clock, separate minimum and maximum delays
+on every port, and is timed at the slow (WC) and fast (BC) corners. Layout
+runs set `FSH_LAYOUT`, which keeps the reset recovery and removal checks that
+synthesis cuts and refers the port delays to the clock tree, as the comments
+in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
+(`HOLD_SLACK_MARGIN` in `syn/config.mk`), because the detailed route takes
+back a few picoseconds of it and the RAM macros ask 50 ps of hold at both
+corners.
+
+The whole block is far too large to lay out on one machine, because
+60,000 cells take 18 GB to route and the interaction array alone holds 256
+processing elements of about 3,300 cells. Each unit is laid out alone
+instead, at the default build where it stays near 40,000 cells. The array and
+the scratchpad shrink their build parameters. The reorder buffer and the
+index unit stay near 70,000 and 93,000 cells at any build, and the pooling
+and dequantizing units take no parameter, so these are laid out submodule by
+submodule with the parameters their parent passes.
+
+#### Results
+
+Each row was measured with `make pnr-run-<run>` (`PNR_CORES=3`, two runs at
+a time on a shared 8-core machine). Cells and area are counted in the final
+layout without fillers and tap cells, and the area includes the macros.
+Slack is the worst over all path groups, including the reset recovery and
+removal checks. Wall time is that of the make target, except for `idx_bag`,
+whose time is taken from the start and end of its run.
+
+| Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Wall time (min) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 39 |
+| `fp32_mul` | `fsh_fp32_mul` | none | 4,697 | 0 | 570.8 | 489.8 | 101.4 | 1309.6 | 50.3 | 0 | 0 | 43 |
+| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 27 |
+| `rob_bagq` | `fsh_rob_bagq` | none | 3,316 | 4 | 1543.4 | 1395.0 | 40.6 | 1721.3 | 12.4 | 0 | 0 | 22 from clock tree synthesis |
+| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 65 |
+| `idx_row` | `fsh_idx_row` | none | 10,737 | 2 | 2078.4 | 804.7 | 44.1 | 1273.3 | 8.5 | 0 | 0 | 61 |
+| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,920 | 6 | 3526.3 | 370.2 | 60.5 | 974.4 | 14.2 | 0 | 0 | 87 |
+
+The `fp32_add`, `fp32_mul`, `idx_bag` and `issue` runs were made before the
+hold margin was added, with a margin of 0 ps, and passed. The first
+`rob_bagq` run, with a margin of 0 ps, failed hold at the fast corner by
+5.1 ps on 43 inputs of the register-file macros (write data from the
+`fsh_ram_1r1w` wrapper's `wr_data_s1` register). It was then taken again
+from clock tree synthesis with the 20 ps margin, and the row shows that run.
+
+The other runs have not been laid out yet:
+
+| Run | Design | Build parameters | Cells after synthesis | Macros | Reason |
+|---|---|---|---|---|---|
+| `idx_off` | `fsh_idx_off` | none | 15,632 | 10 | not laid out yet |
+| `idx_walk` | `fsh_idx_walk` | none | 16,588 | 4 | not laid out yet |
+| `flat` | `fsh_flat` | default build | 24,114 | 32 | not laid out yet |
+| `idx_list` | `fsh_idx_list` | none | 24,650 | 10 | not laid out yet |
+| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
+| `ow` | `fsh_ow` | default build | 32,852 | 0 | not laid out yet |
+| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,549 | 0 | not laid out yet |
+| `cmd` | `fsh_cmd` | default build | 34,688 | 0 | not laid out yet |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
+
+Cells after synthesis are counted by `make pnr-synth-<run>`, and the `cmd`
+figure by `make synth`.
+
+#### Netlist checks
+
+`make gate` takes the final netlist of one run (`GATE_RUN`, `rob_bagq` by
+default) and runs two checks on it:
+
+| Target | Check |
+|---|---|
+| `make gate-reset` | Icarus with the PDK cell models and the macro models of `dv/macros/`. The netlist starts from X, is held in reset for 4 cycles and must show every valid and ready output at 0 or 1 for 8 cycles after release. |
+| `make gate-top` | The top-level testbench, built by Verilator with the unit replaced by its netlist, runs the first job (`first_fp32_f2`) and must print its PASS line. |
+
+Verilator cannot run the PDK sequential cells (UDP tables and delayed timing
+check nets), so `make gate-top` takes them from `dv/gate/asap7_seq.v` and the
+combinational cells from the PDK. A run taken at reduced build parameters
+needs a top-level build of the same parameters for `make gate-top`. A second
+reset testbench (`tb_reset_ow.sv`) is ready for the `ow` run.
+
+| Check | Netlist | Result | Make target |
+|---|---|---|---|
+| reset from X | `fsh_rob_bagq`, final layout | PASS, both controls known in reset and for 8 cycles after it | `make gate-reset` |
+| first top-level job | `fsh_rob_bagq`, final layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 324 | `make gate-top` |
+
+#### Targets
+
+| Target | What it does |
+|---|---|
+| `make pnr` | every run, smallest first, then `make pnr-check` and `make gate` |
+| `make pnr-run-<run>` | one run from synthesis to the final report, then its check |
+| `make pnr-synth-<run>` | synthesis of one run only, to size it |
+| `make pnr-check` | reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
+| `make gate` | `make gate-reset` and `make gate-top` on one run |
+
+`PNR_SOURCE` points the runs at a copy of `rtl/` and `syn/`, so that a long
+run is kept apart from edits made while it runs.
+
 ## Running the tests
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
@@ -140,7 +241,7 @@ those runs (`make coverage-report`), so the tests run once.
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs and every directed case on all three builds, scored job by job; prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
-| `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`). Outside CI, not complete. |
+| `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI, not complete. |
 
 | Test group | Covers |
 |---|---|
