@@ -119,10 +119,14 @@ Timing and sign-off
    * - The release-order proof is the longest formal job
      - Its 24 induction tasks take about 23 minutes of CPU (``make formal``,
        two tasks at a time), more than the other proofs together.
-   * - The CI run on two cores is estimated, not measured
-     - The CPU time of the stages that were measured adds up to about 180
-       minutes, about 90 minutes on two cores. ``.ci/run`` prints the
-       measured figure at its end.
+   * - The CI run on two cores is close to its limit
+     - ``.ci/run`` on a clean clone pinned to two cores took 7,184 s
+       (13,391 s of CPU in the stages), just inside the 120-minute limit.
+       Since then each tb_top is compiled at -O1 instead of -Os and the
+       gather measurement runs on the shared default build. A default
+       tb_top build with both measurements then took 623 s of CPU, against
+       1,061 s before, and ``test-top-macros`` 641 s against 933 s. The
+       whole run has not been measured on two cores again.
 
 Tests
 =====

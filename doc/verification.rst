@@ -411,8 +411,9 @@ pieces are in the adder loop at once, among pieces of one D class.
 Measured coverage
 =================
 
-The figures below come from the test groups of ``make coverage`` with
-``COV_TOP_BUILDS=small`` and ``make coverage-report``, on 59 run files: every
+The figures below come from the test and coverage stages of ``.ci/run``
+(``make coverage-clean test COVERAGE=1`` and ``make coverage-report``, with
+``COV_TOP_BUILDS=small``), on 59 run files: every
 unit test group, ``test-macros``, and the ``test-top`` and
 ``test-top-directed`` runs on the small build. Every one of the 75 cover
 points was hit.
@@ -440,8 +441,8 @@ points was hit.
      - 30 of 30 (100%)
      - 22 of 22 (100%)
    * - pool
-     - 102 of 102 (100%)
-     - 57 of 57 (100%)
+     - 108 of 108 (100%)
+     - 62 of 62 (100%)
    * - spad
      - 151 of 151 (100%)
      - 62 of 62 (100%)
@@ -461,8 +462,8 @@ points was hit.
      - 123 of 123 (100%)
      - 66 of 66 (100%)
    * - total
-     - 2,854 of 2,854 (100%)
-     - 1,256 of 1,256 (100%)
+     - 2,860 of 2,860 (100%)
+     - 1,261 of 1,261 (100%)
 
 The exclusions remove 33 points. Without them the total is 99.4% of the
 lines and 99.3% of the branches, and the lowest unit is ``flat`` with 94.6%

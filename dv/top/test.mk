@@ -19,13 +19,19 @@ TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
 TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GD_MAX=128 -GF_MAX=40
 
-# The latency monitor reads documented inter-unit nets of fsh_top; TOP_IA_LATENCY=0 leaves it out
+# The latency monitor reads documented inter-unit nets of fsh_top; TOP_IA_LATENCY=0 leaves it out.
+# The gather measurement reads the pooling unit's input, so every build carries those nets too.
 TOP_IA_LATENCY ?= 1
-TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON)
+TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON) +define+FSH_PERF_NETS
+
+# Compile tb_top's C++ at -O1 instead of -Os. Its builds take most of the CPU time of the top-level
+# groups and its runs are short. On the mid build a build takes a third less CPU time at -O1 and a
+# run about 1.4 times as long.
+TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 # Build tb_top: $(1) build folder, $(2) build name, $(3) extra defines
 define top_verilate
-$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_top $(TOP_PARAMS_$(2)) $(TOP_DEFINES) $(3) \
+$(VERILATOR) $(VLT_FLAGS) $(TOP_OPT) --timescale 1ns/1ps --top-module tb_top $(TOP_PARAMS_$(2)) $(TOP_DEFINES) $(3) \
   -Mdir $(1)/obj -o tb_top -f $(TOP_FILELIST) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) \
   > $(1)/build.log 2>&1; echo $$? > $(1)/build.rc
 endef
@@ -44,7 +50,7 @@ top-builds:
 $(TOP_SHARED): top-build/%:
 	@mkdir -p $(TOP_BUILD)/$*
 	@exec 9> $(TOP_BUILD)/$*.lock; flock 9; \
-	dir=$(TOP_BUILD)/$*; flags='$(VLT_FLAGS) $(TOP_PARAMS_$*) $(TOP_DEFINES)'; \
+	dir=$(TOP_BUILD)/$*; flags='$(VLT_FLAGS) $(TOP_OPT) $(TOP_PARAMS_$*) $(TOP_DEFINES)'; \
 	if [ "$$(cat $$dir/build.rc 2>/dev/null)" = 0 ] && [ "$$(cat $$dir/build.flags 2>/dev/null)" = "$$flags" ] && \
 	   [ -z "$$(find $(TOP_BUILD_DEPS) -newer $$dir/build.rc)" ]; then \
 	  echo "top: tb_top of the $* build is current"; \
@@ -157,8 +163,7 @@ $(TOP_DIRECTED_RUNS): top-directed-run/%:
 	@echo "top-directed: $*: running"
 	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*)
 
-# Performance measurements on the default build. The gather figure is taken at the pooling
-# unit input, so its build reads the engine's internal nets
+# Performance measurements on the shared default build
 .PHONY: measure measure-gather measure-overlap test-measure
 measure: measure-gather measure-overlap
 
@@ -166,14 +171,11 @@ measure: measure-gather measure-overlap
 TESTS += measure
 test-measure: measure
 
-measure-gather:
-	@mkdir -p $(BUILD)/measure-gather/default
-	@echo "measure-gather: building tb_top, default build"
-	@$(call top_verilate,$(BUILD)/measure-gather/default,default,+define+FSH_PERF_NETS)
-	@if [ "$$(cat $(BUILD)/measure-gather/default/build.rc)" != 0 ]; then \
-	  tail -n 30 $(BUILD)/measure-gather/default/build.log; echo "measure-gather: build failed"; fi
+measure-gather: top-build/default
+	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
+	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-gather: build failed"; fi
 	@echo "measure-gather: running measure_gather"
-	@$(call top_run_case,$(BUILD)/measure-gather/default/run,$(BUILD)/measure-gather/default,measure_gather,measure-gather)
+	@$(call top_run_case,$(BUILD)/measure-gather/default/run,$(TOP_BUILD)/default,measure_gather,measure-gather)
 	@grep -q '^PASS' $(BUILD)/measure-gather/default/run/result
 
 # Run the overlap case on the shared default build

@@ -228,7 +228,9 @@ It runs these in three parallel chains sized from `nproc`, compiles every
 Verilator build through ccache, and ends with each stage's wall and CPU
 time. The test stage runs every test group with coverage
 (`make coverage-clean test COVERAGE=1`), and the coverage stage reports on
-those runs (`make coverage-report`), so the tests run once.
+those runs (`make coverage-report`), so the tests run once. A clean run
+pinned to two cores took 120 minutes before the top-level testbench builds
+were made cheaper, see `doc/known_issues.rst`.
 
 | Target | What it does |
 |---|---|
