@@ -171,17 +171,9 @@ measure: measure-gather measure-overlap
 TESTS += measure
 test-measure: measure
 
-measure-gather: top-build/default
+measure-gather measure-overlap: measure-%: top-build/default
 	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
-	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-gather: build failed"; fi
-	@echo "measure-gather: running measure_gather"
-	@$(call top_run_case,$(BUILD)/measure-gather/default/run,$(TOP_BUILD)/default,measure_gather,measure-gather)
-	@grep -q '^PASS' $(BUILD)/measure-gather/default/run/result
-
-# Run the overlap case on the shared default build
-measure-overlap: top-build/default
-	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
-	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-overlap: build failed"; fi
-	@echo "measure-overlap: running measure_overlap"
-	@$(call top_run_case,$(BUILD)/measure-overlap/default/run,$(TOP_BUILD)/default,measure_overlap,measure-overlap)
-	@grep -q '^PASS' $(BUILD)/measure-overlap/default/run/result
+	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-$*: build failed"; fi
+	@echo "measure-$*: running measure_$*"
+	@$(call top_run_case,$(BUILD)/measure-$*/default/run,$(TOP_BUILD)/default,measure_$*,measure-$*)
+	@grep -q '^PASS' $(BUILD)/measure-$*/default/run/result
