@@ -11,146 +11,21 @@ module fsh_bf16_mul
 );
 
   localparam int STAGES = 2;
-  localparam int EXP_W = 8;
-  localparam int IN_FRAC_W = 7;
-  localparam int IN_SIG_W = IN_FRAC_W + 1;
-  localparam int ZEROS_W = $clog2(IN_SIG_W + 1);
-  localparam int PROD_W = 2 * IN_SIG_W;
-  localparam int FRAC_W = 23;
-  localparam int SIG_W = FRAC_W + 1;
-  localparam int RSHIFT_MAX = SIG_W + 1;
-  localparam int FRAME_W = PROD_W + RSHIFT_MAX;
-  localparam int SHIFT_W = $clog2(FRAME_W + 1);
-  localparam int SCALE_W = EXP_W + 2;
-  localparam int BIAS = 127;
-  localparam logic [EXP_W-1:0] EXP_MAX = '1;
-  localparam logic signed [SCALE_W-1:0] COARSE_MIN = -SCALE_W'(RSHIFT_MAX);
-
-  typedef struct packed {
-    logic                 sign;
-    logic [EXP_W-1:0]     exponent;
-    logic [IN_FRAC_W-1:0] fraction;
-  } bf16_t;
-
-  typedef struct packed {
-    logic nan;
-    logic infinity;
-    logic zero;
-  } special_t;
-
-  typedef struct packed {
-    special_t                  special;
-    logic                      sign;
-    logic [PROD_W-1:0]         product;
-    logic signed [SCALE_W-1:0] exponent;
-    logic [SHIFT_W-1:0]        shift;
-    logic                      extra_allowed;
-  } multiply_t;
 
   if (STAGES != BF16_MUL_STAGES) begin : g_depth_check
     $error("fsh_bf16_mul has %0d stages, fsh_pkg expects %0d", STAGES, BF16_MUL_STAGES);
   end
 
-  function automatic logic [ZEROS_W-1:0] leading_zeros(input logic [IN_SIG_W-1:0] value);
-    logic [ZEROS_W-1:0] count;
-    count = ZEROS_W'(IN_SIG_W);
-    for (int i = 0; i < IN_SIG_W; i++) begin
-      if (value[i]) count = ZEROS_W'(IN_SIG_W - 1 - i);
-    end
-    return count;
-  endfunction
-
-  // Stage 1: multiply significands and plan the normalizing shift
-
-  bf16_t a_value;
-  bf16_t b_value;
-  logic [IN_SIG_W-1:0] a_sig;
-  logic [IN_SIG_W-1:0] b_sig;
-  logic a_exp_max;
-  logic b_exp_max;
-  logic a_nan;
-  logic b_nan;
-  logic a_inf;
-  logic b_inf;
-  logic a_zero;
-  logic b_zero;
-  logic [EXP_W-1:0] a_exponent;
-  logic [EXP_W-1:0] b_exponent;
-  logic signed [SCALE_W-1:0] scale;
-  logic signed [SCALE_W-1:0] limit;
-  logic signed [SCALE_W-1:0] zeros;
-  logic signed [SCALE_W-1:0] coarse;
-  multiply_t multiply_d;
-  multiply_t multiply_s1;
-
-  assign a_value = a;
-  assign b_value = b;
-  assign a_sig = {a_value.exponent != '0, a_value.fraction};
-  assign b_sig = {b_value.exponent != '0, b_value.fraction};
-
-  assign a_exp_max = a_value.exponent == EXP_MAX;
-  assign b_exp_max = b_value.exponent == EXP_MAX;
-  assign a_nan = a_exp_max && a_value.fraction != '0;
-  assign b_nan = b_exp_max && b_value.fraction != '0;
-  assign a_inf = a_exp_max && a_value.fraction == '0;
-  assign b_inf = b_exp_max && b_value.fraction == '0;
-  assign a_zero = a_value.exponent == '0 && a_value.fraction == '0;
-  assign b_zero = b_value.exponent == '0 && b_value.fraction == '0;
-
-  // treat subnormals as exponent 1 without the hidden bit
-  assign a_exponent = (a_value.exponent == '0) ? EXP_W'(1) : a_value.exponent;
-  assign b_exponent = (b_value.exponent == '0) ? EXP_W'(1) : b_value.exponent;
-
-  // Scale is the biased exponent when the product's top bit is set. The
-  // product has the operands' leading zeros, or one more, so shift by their
-  // sum now and by one more bit in stage 2 if needed. Stop at exponent 1,
-  // which may mean a right shift into the subnormal range.
-  assign scale = SCALE_W'(a_exponent) + SCALE_W'(b_exponent) - SCALE_W'(BIAS - 1);
-  assign limit = scale - SCALE_W'(1);
-  assign zeros = SCALE_W'(leading_zeros(a_sig)) + SCALE_W'(leading_zeros(b_sig));
-  assign coarse = (limit < zeros) ? limit : zeros;
-
-  always_comb begin
-    multiply_d.special.nan = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
-    multiply_d.special.infinity = a_inf || b_inf;
-    multiply_d.special.zero = a_zero || b_zero;
-    multiply_d.sign = a_value.sign ^ b_value.sign;
-    multiply_d.product = a_sig * b_sig;
-    multiply_d.exponent = scale - coarse;
-    multiply_d.shift = (coarse < COARSE_MIN) ? '0 : SHIFT_W'(coarse + SCALE_W'(RSHIFT_MAX));
-    multiply_d.extra_allowed = zeros < limit;
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) multiply_s1 <= multiply_d;
-  end
-
-  // Stage 2: normalize and round
-
-  logic [31:0] product_d;
-  logic [31:0] product_s2;
-
-  fsh_fp32_round #(
-      .PROD_W     (PROD_W),
-      .ROUND_STAGE(1'b0)
-  ) u_round (
-      .clk          (clk),
-      .en           (en),
-      .nan          (multiply_s1.special.nan),
-      .infinity     (multiply_s1.special.infinity),
-      .zero         (multiply_s1.special.zero),
-      .sign         (multiply_s1.sign),
-      .product      (multiply_s1.product),
-      .exponent     (multiply_s1.exponent),
-      .shift        (multiply_s1.shift),
-      .extra_allowed(multiply_s1.extra_allowed),
-      .result       (product_d)
+  // Normalize and round in one stage
+  fsh_fp32_mul_core #(
+      .IN_FRAC_W(7),
+      .STAGES   (STAGES)
+  ) u_core (
+      .clk    (clk),
+      .en     (en),
+      .a      (a),
+      .b      (b),
+      .product(product)
   );
-
-  always_ff @(posedge clk) begin
-    if (en) product_s2 <= product_d;
-  end
-
-  assign product = product_s2;
 
 endmodule

@@ -11,6 +11,7 @@ FP_STALL      := 25
 FP_RTL        := rtl/fsh_pkg.sv \
                  rtl/fsh_fp32_add.sv \
                  rtl/fsh_fp32_round.sv \
+                 rtl/fsh_fp32_mul_core.sv \
                  rtl/fsh_fp32_mul.sv \
                  rtl/fsh_bf16_mul.sv \
                  rtl/fsh_fp16_to_fp32.sv \
