@@ -34,7 +34,7 @@ gate-reset: gate-netlist
 	@test -f dv/gate/tb_reset_$(GATE_RUN).sv || { echo "gate-reset: FAIL, no testbench for $(GATE_RUN)"; exit 1; }
 	@mkdir -p $(GATE_WORK)
 	@echo "gate-reset: compiling with Icarus"
-	@$(IVERILOG) -g2012 -o $(GATE_WORK)/reset.vvp rtl/fsh_pkg.sv dv/gate/tb_reset_$(GATE_RUN).sv \
+	@$(IVERILOG) -g2012 -I dv/gate -o $(GATE_WORK)/reset.vvp rtl/fsh_pkg.sv dv/gate/tb_reset_$(GATE_RUN).sv \
 	  $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) > $(GATE_WORK)/reset_build.log 2>&1 || \
 	  { cat $(GATE_WORK)/reset_build.log; echo "gate-reset: FAIL, build"; exit 1; }
 	@echo "gate-reset: running"

@@ -5,12 +5,7 @@
 module tb_reset_ow;
   import fsh_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int CHECK_CYCLES = 8;
-
-  logic                         clk = 1'b0;
-  logic                         rst_n;
-  int                           errors = 0;
+  `include "tb_reset_seq.svh"
 
   // Control inputs idle, data inputs unknown
   logic                         cmd_ow_job_valid = 1'b0;
@@ -86,15 +81,6 @@ module tb_reset_ow;
       .ow_cmd_stray        (ow_cmd_stray)
   );
 
-  always #1.25 clk = ~clk;
-
-  task automatic check_known(input string name, input logic value);
-    if (value !== 1'b0 && value !== 1'b1) begin
-      $display("ERROR reset: %s is %b at %0t", name, value, $time);
-      errors++;
-    end
-  endtask
-
   // Check every valid, ready and stray output
   task automatic check_controls();
     check_known("ow_cmd_job_ready", ow_cmd_job_ready);
@@ -109,24 +95,8 @@ module tb_reset_ow;
   endtask
 
   initial begin
-    // Hold reset from time zero
-    rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    $display("reset: %0d cycles in reset, checking controls", RESET_CYCLES);
-    check_controls();
-
-    // Release away from the clock edge
-    @(negedge clk);
-    rst_n = 1'b1;
-    $display("reset: released, checking controls for %0d cycles", CHECK_CYCLES);
-    repeat (CHECK_CYCLES) begin
-      @(negedge clk);
-      check_controls();
-    end
-
-    if (errors == 0) $display("PASS gate reset fsh_ow");
-    else $display("FAIL gate reset fsh_ow: %0d unknown control values", errors);
-    $finish;
+    run_reset();
+    finish_reset("fsh_ow");
   end
 
 endmodule
