@@ -37,3 +37,9 @@ export GDS_ALLOW_EMPTY    = fake.*
 # The RAM macros ask 50 ps of hold at both corners, so their inputs are the
 # first to fail at the fast corner.
 export HOLD_SLACK_MARGIN ?= 20
+
+# Run the repair after clock tree synthesis from a hook, which can raise
+# the cap on inserted buffers (see syn/cts_hold.tcl)
+export SKIP_CTS_REPAIR_TIMING  = 1
+export POST_CTS_TCL            = $(FSH_ROOT)/syn/cts_hold.tcl
+export FSH_HOLD_BUFFER_PERCENT ?= 50
