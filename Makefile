@@ -8,7 +8,11 @@ YOSYS     ?= yosys
 
 # Verilator build threads for each testbench
 VLT_JOBS  ?= 2
-VLT_FLAGS := --binary --timing --assert -j $(VLT_JOBS) -O2 \
+
+# Compile the run-once code (constructors, initial blocks, coverage point
+# tables) without optimization. At -Os or -O1 it takes most of the compile
+# time of a large testbench, and over half an hour for an instrumented tb_top.
+VLT_FLAGS := --binary --timing --assert -j $(VLT_JOBS) -O2 -MAKEFLAGS "OPT_SLOW=-O0" \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
 VLT_RUN   := +verilator+rand+reset+2

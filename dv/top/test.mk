@@ -27,7 +27,7 @@ TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON)
 # Compile tb_top's C++ at -O1 instead of -Os. Its builds take most of the CPU time of the top-level
 # groups and its runs are short. On the mid build a build takes a third less CPU time at -O1 and a
 # run about 1.4 times as long.
-TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 # Build tb_top: $(1) build folder, $(2) build name, $(3) extra defines
 define top_verilate
