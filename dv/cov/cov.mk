@@ -7,10 +7,11 @@ COV_EXCLUSIONS := dv/cov/exclusions.tsv
 COV_PLAN       := doc/verification.rst
 COV_MIN        := 90
 
-# Builds of tb_top that are instrumented in a coverage run. The others stay plain,
-# because the coverage builds of tb_top take most of the CPU time of a coverage run.
-COV_TOP_BUILDS ?= small
+# Builds of tb_top that are instrumented in a coverage run. A build left out
+# runs plain, and so do the measurements when the default build is left out.
+COV_TOP_BUILDS ?= $(TOP_BUILDS)
 COV_TOP_PLAIN   = $(filter-out $(COV_TOP_BUILDS),$(TOP_BUILDS))
+COV_MEASURE     = $(if $(filter default,$(COV_TOP_PLAIN)),measure-gather measure-overlap)
 
 VLT_FLAGS_PLAIN := $(VLT_FLAGS)
 VLT_RUN_PLAIN   := $(VLT_RUN)
@@ -24,12 +25,11 @@ VLT_FLAGS += --coverage-line --coverage-user
 VLT_RUN    = $(VLT_RUN_PLAIN) +verilator+coverage+file+$$(mkdir -p $(COV_DAT_DIR) && \
              mktemp --suffix=.dat $(COV_DAT_DIR)/$(subst /,-,$@).XXXXXX)
 
-# Keep the other top-level builds plain, with the gather measurement and the top
-# level on the macro models, which need a tb_top of their own. The unit tests and
-# the instrumented build reach the RTL they run.
-$(addprefix top-build/,$(COV_TOP_PLAIN)) measure-gather test-top-macros: VLT_FLAGS := $(VLT_FLAGS_PLAIN)
+# Keep the top level on the macro models plain, because it needs a tb_top of its
+# own and runs the same jobs as the instrumented default build.
+$(addprefix top-build/,$(COV_TOP_PLAIN)) $(COV_MEASURE) test-top-macros: VLT_FLAGS := $(VLT_FLAGS_PLAIN)
 $(addprefix top-directed-run/,$(addsuffix /%,$(COV_TOP_PLAIN))): VLT_RUN = $(VLT_RUN_PLAIN)
-$(if $(filter default,$(COV_TOP_PLAIN)),measure-overlap) measure-gather test-top-macros: VLT_RUN = $(VLT_RUN_PLAIN)
+$(COV_MEASURE) test-top-macros: VLT_RUN = $(VLT_RUN_PLAIN)
 endif
 
 # Rebuild the testbenches kept as file targets when the Verilator flags change
