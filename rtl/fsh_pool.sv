@@ -2,7 +2,9 @@
 
 module fsh_pool
   import fsh_pkg::*;
-(
+#(
+    parameter int LANES = POOL_LANES
+) (
     input  logic    clk,
     input  logic    rst_n,
     input  logic    deq_pool_valid,
@@ -13,10 +15,11 @@ module fsh_pool
     output pvec_t   pool_spad_vec
 );
 
-  localparam int LANES = POOL_LANES;
   localparam int LOOP_IN = FP_MUL_STAGES - 1;
   localparam int LOOP_OUT = FP_MUL_STAGES + FP_ADD_STAGES - 1;
   localparam int TAIL = FP_MUL_STAGES;
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
 
   typedef logic [LANES-1:0][31:0] lanes_t;
@@ -27,6 +30,29 @@ module fsh_pool
     if (held == ERR_NONE) return incoming;
     if (incoming == ERR_NONE) return held;
     return (incoming < held) ? incoming : held;
+  endfunction
+
+  if (LANES < 2 || LANES > POOL_LANES || LANES % 2 != 0) begin : g_lanes_check
+    $error("fsh_pool: LANES %0d must be even and 2 to %0d", LANES, POOL_LANES);
+  end
+
+  // Take a reduced build's lanes as the dequantizer does, from the bottom of
+  // both halves of the chunk, and write the other output lanes as zero.
+  function automatic int lane_position(int lane);
+    return (lane < LANES / 2) ? lane : POOL_LANES / 2 + lane - LANES / 2;
+  endfunction
+
+  function automatic logic [LANES-1:0] built_mask(logic [POOL_LANES-1:0] mask);
+    for (int lane = 0; lane < LANES; lane++) built_mask[lane] = mask[lane_position(lane)];
+  endfunction
+
+  function automatic lanes_t built_data(logic [POOL_LANES*32-1:0] data);
+    for (int lane = 0; lane < LANES; lane++) built_data[lane] = data[32*lane_position(lane)+:32];
+  endfunction
+
+  function automatic logic [POOL_LANES*16-1:0] chunk_data(logic [LANES-1:0][15:0] data);
+    chunk_data = '0;
+    for (int lane = 0; lane < LANES; lane++) chunk_data[16*lane_position(lane)+:16] = data[lane];
   endfunction
 
   // Hold the whole pipeline while a chunk waits in the skid register. The
@@ -51,27 +77,21 @@ module fsh_pool
   // Form the weighted term or delay the plain one
 
   lanes_t in_data;
-  logic capture_mean;
   pctl_t capture_ctl_q;
   lanes_t capture_data_q;
   lanes_t mul_a;
-  logic [31:0] mul_b;
+  logic [GROUPS-1:0][31:0] mul_b;
   lanes_t product;
   lanes_t [FP_MUL_STAGES-1:0] plain_q;
 
-  assign in_data = deq_pool_piece.data;
-
-  // The mean multiply borrows the weight multiplier. The reorder buffer keeps
-  // weighted pieces out of the one input slot that a mean chunk takes.
-  assign mul_a   = capture_mean ? capture_data_q : in_data;
-  assign mul_b   = capture_mean ? capture_ctl_q.recip : deq_pool_piece.ctl.weight;
+  assign in_data = built_data(deq_pool_piece.data);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_mul
     fsh_fp32_mul u_mul (
         .clk    (clk),
         .en     (en),
         .a      (mul_a[lane]),
-        .b      (mul_b),
+        .b      (mul_b[lane/GROUP_LANES]),
         .product(product[lane])
     );
   end
@@ -119,8 +139,8 @@ module fsh_pool
 
   assign exit_ctl = piece_ctl_q[LOOP_OUT];
   assign exit_write = piece_valid_q[LOOP_OUT] && !exit_ctl.empty;
-  assign exit_mask = pool_lane_mask(
-      exit_ctl.meta.dim, exit_ctl.chunk, exit_ctl.fmt == FMT_FP32, exit_ctl.half
+  assign exit_mask = built_mask(
+      pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, exit_ctl.fmt == FMT_FP32, exit_ctl.half)
   );
 
   // A piece spaced exactly one loop depth behind the previous one into the
@@ -189,7 +209,9 @@ module fsh_pool
   lanes_t finish_data;
 
   // An FP32 chunk is complete when the second of its two last-row halves leaves
-  assign exit_chunk_mask = pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, 1'b0, 1'b0);
+  assign exit_chunk_mask = built_mask(
+      pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, 1'b0, 1'b0)
+  );
   assign exit_two_halves = exit_ctl.fmt == FMT_FP32 && exit_chunk_mask[LANES/2];
   assign exit_finish = piece_valid_q[LOOP_OUT] &&
                        (exit_ctl.empty ||
@@ -271,7 +293,52 @@ module fsh_pool
     end
   end
 
-  assign capture_mean = capture_valid_q && capture_ctl_q.mode == MODE_MEAN && !capture_ctl_q.empty;
+  // Select the multiplier operands
+
+  // The mean multiply borrows the weight multiplier. The reorder buffer keeps
+  // weighted pieces out of the one input slot that a mean chunk takes.
+  logic mean_next;
+
+  assign mean_next = exit_finish && exit_ctl.mode == MODE_MEAN && !exit_ctl.empty;
+
+  // Register the mean select in every lane and the reciprocal in every group
+  // of eight lanes, so that no copy drives more than eight multipliers. The
+  // keep stops Yosys from merging the identical copies back into one flop.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_weight
+    logic mean_q;
+    logic [31:0] recip_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mean_q <= 1'b0;
+      end else if (en) begin
+        mean_q <= mean_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (en) recip_q <= exit_ctl.recip;
+    end
+
+    assign mul_b[group] = mean_q ? recip_q : deq_pool_piece.ctl.weight;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_operand
+    logic mean_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mean_q <= 1'b0;
+      end else if (en) begin
+        mean_q <= mean_next;
+      end
+    end
+
+    assign mul_a[lane] = mean_q ? capture_data_q[lane] : in_data[lane];
+  end
 
   // Hold a plain chunk beside the multiplier
 
@@ -302,7 +369,7 @@ module fsh_pool
   pctl_t final_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
   logic final_mean;
-  logic [LANES-1:0] final_mask;
+  logic [POOL_LANES-1:0] final_mask;
   logic [LANES-1:0][15:0] final_data;
   pvec_t final_vec;
 
@@ -312,6 +379,8 @@ module fsh_pool
 
   // Lanes above D are written as +0.0 whatever the bag
   for (genvar lane = 0; lane < LANES; lane++) begin : g_out
+    localparam int POSITION = lane_position(lane);
+
     logic [15:0] mean_rounded;
     logic [15:0] rounded;
 
@@ -323,7 +392,7 @@ module fsh_pool
     assign rounded = final_mean ? mean_rounded : hold_q[TAIL-1][lane];
 
     always_comb begin
-      if (!final_mask[lane] || (final_ctl.empty && !final_ctl.poison)) begin
+      if (!final_mask[POSITION] || (final_ctl.empty && !final_ctl.poison)) begin
         final_data[lane] = '0;
       end else if (final_ctl.poison) begin
         final_data[lane] = BF16_QNAN;
@@ -340,7 +409,7 @@ module fsh_pool
     final_vec.last_chunk = final_ctl.chunk == CHUNK_W'(final_ctl.meta.dim >> 2);
     final_vec.poison = final_ctl.poison;
     final_vec.err = final_ctl.err;
-    final_vec.data = final_data;
+    final_vec.data = chunk_data(final_data);
   end
 
   // Park the chunk that leaves the pipeline while the output register stalls

@@ -15,6 +15,11 @@ Lane l of a chunk always holds element 64c + l of the row, where c is the
 chunk number, in the dequantizer, in the accumulators and in the pooled
 vector.
 
+Both units take a parameter ``LANES`` (default ``POOL_LANES``), which you can
+lower to an even count only to lay them out at a reduced size. Such a build
+keeps lanes 0 to LANES/2 - 1 and 32 to 31 + LANES/2 of every chunk, and
+writes the other lanes as zero.
+
 Ports
 =====
 
@@ -167,6 +172,14 @@ In mean mode the capture register feeds the weight multiplier with ``r`` in
 the next enabled cycle. In other modes the captured chunk is rounded to
 BF16 and passes a hold line of the same depth as the multiplier.
 
+The multiplier operands are selected by flops that are loaded at the same
+enabled edge as the capture register, so the select adds no stage. Every
+lane holds its own copy of the mean select, which picks its first operand.
+Every group of eight lanes holds one more copy of the select and a copy of
+``r``, and takes either that ``r`` or the weight of the entering piece as the
+second operand. No copy drives more than eight multipliers, and the weight
+from the dequantizer drives one multiplexer a group.
+
 Output
 ------
 
@@ -249,6 +262,8 @@ Item                               Count
 Accumulator flops                  4 x 64 x 32
 Plain-term delay flops             ``FP_MUL_STAGES`` x 64 x 32
 Capture flops                      64 x 32
+Mean select copies                 64 + 8
+Reciprocal copies                  8 x 32
 BF16 hold flops                    ``FP_MUL_STAGES`` x 64 x 16
 =================================  ========================================
 

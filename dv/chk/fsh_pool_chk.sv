@@ -2,22 +2,24 @@
 
 module fsh_pool_chk
   import fsh_pkg::*;
-(
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     deq_pool_valid,
-    input dpiece_t                  deq_pool_piece,
-    input logic                     pool_pipe_en,
-    input logic                     skid_valid,
-    input logic                     pool_spad_valid,
-    input logic                     spad_pool_ready,
-    input pvec_t                    pool_spad_vec,
-    input logic                     capture_mean,
-    input logic                     exit_valid,
-    input logic                     exit_write,
-    input pctl_t                    exit_ctl,
-    input logic    [POOL_LANES-1:0] exit_mask,
-    input logic                     exit_finish
+#(
+    parameter int LANES = POOL_LANES
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                deq_pool_valid,
+    input dpiece_t             deq_pool_piece,
+    input logic                pool_pipe_en,
+    input logic                skid_valid,
+    input logic                pool_spad_valid,
+    input logic                spad_pool_ready,
+    input pvec_t               pool_spad_vec,
+    input logic                capture_mean,
+    input logic                exit_valid,
+    input logic                exit_write,
+    input pctl_t               exit_ctl,
+    input logic    [LANES-1:0] exit_mask,
+    input logic                exit_finish
 );
 
   localparam int HALVES = 2;
@@ -106,7 +108,7 @@ module fsh_pool_chk
   logic write_same_chunk;
   logic [HALVES-1:0] write_last_all;
   logic write_completes;
-  logic [POOL_LANES-1:0] write_clash;
+  logic [LANES-1:0] write_clash;
 
   assign acc_write = pool_pipe_en && exit_write;
   assign write_tag = piece_tag(exit_ctl);
@@ -343,7 +345,9 @@ module fsh_pool_chk
 
 endmodule
 
-bind fsh_pool fsh_pool_chk u_fsh_pool_chk (
+bind fsh_pool fsh_pool_chk #(
+    .LANES(LANES)
+) u_fsh_pool_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .deq_pool_valid (deq_pool_valid),
@@ -353,7 +357,7 @@ bind fsh_pool fsh_pool_chk u_fsh_pool_chk (
     .pool_spad_valid(pool_spad_valid),
     .spad_pool_ready(spad_pool_ready),
     .pool_spad_vec  (pool_spad_vec),
-    .capture_mean   (capture_mean),
+    .capture_mean   (g_weight[0].mean_q),
     .exit_valid     (piece_valid_q[LOOP_OUT]),
     .exit_write     (exit_write),
     .exit_ctl       (exit_ctl),
