@@ -2,7 +2,9 @@
 
 module fsh_deq
   import fsh_pkg::*;
-(
+#(
+    parameter int LANES = POOL_LANES
+) (
     input  logic    clk,
     input  logic    rst_n,
     input  logic    pool_pipe_en,
@@ -15,14 +17,27 @@ module fsh_deq
     output dpiece_t deq_pool_piece
 );
 
-  localparam int LANES = POOL_LANES;
   localparam int HALF_LANES = LANES / 2;
   localparam int GRAN_BITS = 128;
-  localparam int WINDOW_BITS = LANES * 16;
+  localparam int WINDOW_BITS = POOL_LANES * 16;
   localparam int DEPTH = FP_MUL_STAGES + FP_ADD_STAGES;
   localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
 
   typedef logic [LANES-1:0][31:0] lanes_t;
+
+  if (LANES < 2 || LANES > POOL_LANES || LANES % 2 != 0) begin : g_lanes_check
+    $error("fsh_deq: LANES %0d must be even and 2 to %0d", LANES, POOL_LANES);
+  end
+
+  // Take a reduced build's lanes from the bottom of both halves of the chunk,
+  // so FP32 pieces of either half still land in built lanes.
+  function automatic int lane_position(int lane);
+    return (lane < HALF_LANES) ? lane : POOL_LANES / 2 + lane - HALF_LANES;
+  endfunction
+
+  function automatic logic [LANES-1:0] built_mask(logic [POOL_LANES-1:0] mask);
+    for (int lane = 0; lane < LANES; lane++) built_mask[lane] = mask[lane_position(lane)];
+  endfunction
 
   typedef struct packed {
     pctl_t       ctl;
@@ -35,21 +50,27 @@ module fsh_deq
 
   // Align, extract and widen
 
+  // A reduced build reads only the window bits of its own lanes
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WINDOW_BITS-1:0] window;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] lane_mask;
   logic quantized;
   lanes_t element_d;
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
   assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
-  assign lane_mask = pool_lane_mask(
-      rob_deq_piece.ctl.meta.dim,
-      rob_deq_piece.ctl.chunk,
-      rob_deq_piece.ctl.fmt == FMT_FP32,
-      rob_deq_piece.ctl.half
+  assign lane_mask = built_mask(
+      pool_lane_mask(
+          rob_deq_piece.ctl.meta.dim,
+          rob_deq_piece.ctl.chunk,
+          rob_deq_piece.ctl.fmt == FMT_FP32,
+          rob_deq_piece.ctl.half)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int POSITION = lane_position(lane);
+
     logic [15:0] half_word;
     logic [ 7:0] quant;
     logic [31:0] from_fp16;
@@ -57,8 +78,8 @@ module fsh_deq
     logic [31:0] from_int;
 
     // INT4 element 2k is the low nibble of byte k, so element l sits at bit 4l
-    assign half_word = window[16*lane+:16];
-    assign quant = (rob_deq_piece.ctl.fmt == FMT_INT4) ? {4'h0, window[4*lane+:4]} : window[8*lane+:8];
+    assign half_word = window[16*POSITION+:16];
+    assign quant = (rob_deq_piece.ctl.fmt == FMT_INT4) ? {4'h0, window[4*POSITION+:4]} : window[8*POSITION+:8];
 
     fsh_fp16_to_fp32 u_fp16 (
         .fp16(half_word),
@@ -156,7 +177,14 @@ module fsh_deq
     end
   end
 
+  // Write the lanes a reduced build leaves out as zero
+  always_comb begin
+    deq_pool_piece = '{ctl: stage_q[DEPTH-1].ctl, data: '0};
+    for (int lane = 0; lane < LANES; lane++) begin
+      deq_pool_piece.data[32*lane_position(lane)+:32] = value[lane];
+    end
+  end
+
   assign deq_pool_valid = valid_q[DEPTH-1];
-  assign deq_pool_piece = '{ctl: stage_q[DEPTH-1].ctl, data: value};
 
 endmodule

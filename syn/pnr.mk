@@ -11,14 +11,14 @@ PNR_SOURCE ?= $(CURDIR)
 
 # Layout runs, one at a time, smallest first
 PNR_RUNS ?= fp32_add rob_bagq idx_bag fp32_mul issue idx_row rob_win idx_off \
-            idx_walk flat idx_list rob_rport ow ia cmd spad
+            idx_walk flat idx_list rob_rport ow ia cmd deq pool spad
 
 # Run design and build parameters. A run takes the default build unless it
 # would pass about 40,000 cells, because 60,000 cells take 18 GB to route.
-# The array and scratchpad shrink their build parameters. The reorder buffer
-# and index units stay large at any build, and the pooling and dequantizing
-# units take no parameter, so their submodules are laid out one by one with
-# the parameters their parent gives them.
+# The array and scratchpad shrink their build parameters, and the pooling and
+# dequantizing units their lane count. The reorder buffer and index units stay
+# large at any build, so their submodules are laid out one by one with the
+# parameters their parent gives them.
 PNR_DESIGN_ow        = fsh_ow
 PNR_PARAMS_ow        =
 PNR_DESIGN_cmd       = fsh_cmd
@@ -47,6 +47,10 @@ PNR_DESIGN_idx_row   = fsh_idx_row
 PNR_PARAMS_idx_row   =
 PNR_DESIGN_idx_bag   = fsh_idx_bag
 PNR_PARAMS_idx_bag   =
+PNR_DESIGN_deq       = fsh_deq
+PNR_PARAMS_deq       = LANES 2
+PNR_DESIGN_pool      = fsh_pool
+PNR_PARAMS_pool      = LANES 2
 PNR_DESIGN_fp32_mul  = fsh_fp32_mul
 PNR_PARAMS_fp32_mul  =
 PNR_DESIGN_fp32_add  = fsh_fp32_add
