@@ -49,6 +49,9 @@ PNR_DESIGN_idx_bag   = fsh_idx_bag
 PNR_PARAMS_idx_bag   =
 PNR_DESIGN_deq       = fsh_deq
 PNR_PARAMS_deq       = LANES 2
+# The two-lane dequantizer keeps its full-width ports (3,898 pins), which
+# need a larger die than its cells
+PNR_UTIL_deq         = 25
 PNR_DESIGN_pool      = fsh_pool
 PNR_PARAMS_pool      = LANES 2
 PNR_DESIGN_fp32_mul  = fsh_fp32_mul
@@ -60,7 +63,8 @@ PNR_PARAMS_fp32_add  =
 pnr_orfs = FSH_LAYOUT=1 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(abspath $(PNR_SOURCE))/syn/config.mk WORK_HOME=$(PNR_WORK) \
            DESIGN_NAME=$(PNR_DESIGN_$(1)) FLOW_VARIANT=$(1) \
-           VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(1))' NUM_CORES=$(PNR_CORES)
+           VERILOG_TOP_PARAMS='$(PNR_PARAMS_$(1))' NUM_CORES=$(PNR_CORES) \
+           $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1)))
 
 include dv/gate/gate.mk
 
