@@ -16,17 +16,19 @@ Timing and sign-off
    * - Item
      - Reason
    * - ``fsh_pool`` and the linked top miss setup before placement
-       (-1758.8 ps and -5963.7 ps, ``make synth-fsh_pool`` and
+       (-1742.8 ps, ``make synth-fsh_pool``, and -5963.7 ps,
        ``make synth-fsh_top SYN_RELINK=1``)
-     - Every failing endpoint lies behind one of two nets that reach the
-       arithmetic part netlists unbuffered: the common enable
-       ``pool_pipe_en`` (1,549 pins, now a flop output) and the weight
-       select in front of the 64 pooling multipliers (576 pins). With a
-       300 ps buffer tree assumed on the enable, its paths meet by
-       611.2 ps. The weight select stays at -1531 ps, and a buffer tree
-       would bring the path to about 1.66 ns. Registering the select would
-       add a stage to every weighted and mean term. No placed figure
-       exists for either net.
+     - Every failing endpoint of ``fsh_pool`` lies behind the common enable
+       ``pool_pipe_en``, which leaves the skid flop with 770 loads in the
+       unit netlist and reaches the arithmetic part netlists unbuffered.
+       With a 300 ps buffer tree assumed on the enable (OpenSTA
+       ``set_assigned_delay`` on the skid flop), the unit meets by 387.4 ps.
+       Its worst path then runs from the weight bits of ``deq_pool_piece``
+       through one group's operand select (72 pins) into the first
+       multiplier stage. The ``fsh_pool`` figure was taken before the lane
+       parameter was added, which leaves the default logic unchanged. The top
+       figure predates the copied operand select and has not been measured
+       again. No placed figure exists for the enable at full width.
    * - Post-synthesis timing leaves out wires, clock skew, hold, the fast
        corner and the reset
      - Timing is taken before placement with an ideal clock and
@@ -99,11 +101,6 @@ Timing and sign-off
        flop that STA lists, which stands for the far flop in ``fsh_top``. A
        unit's real neighbour may sit on a leaf of the clock tree with a
        different insertion delay.
-   * - Coverage counts only the small build's top-level runs
-     - The default and mid top-level runs, ``measure-gather`` and
-       ``test-top-macros`` run on plain builds, because coverage builds of
-       the default and mid tb_top took more than 5,700 s and 2,100 s of
-       CPU and were stopped.
    * - Two coverage exclusions rest on reasoning
      - ``fsh_cmd_fetch.sv`` line 484 and ``fsh_rob_bagq.sv`` lines 109 to
        110 are excluded as unreachable by argument, not by proof.
@@ -117,16 +114,9 @@ Timing and sign-off
        and the tables are reduced. F up to 6 is checked for the release
        order only by simulation.
    * - The release-order proof is the longest formal job
-     - Its 24 induction tasks take about 23 minutes of CPU (``make formal``,
-       two tasks at a time), more than the other proofs together.
-   * - The CI run on two cores is close to its limit
-     - ``.ci/run`` on a clean clone pinned to two cores took 7,184 s
-       (13,391 s of CPU in the stages), just inside the 120-minute limit.
-       Since then each tb_top is compiled at -O1 instead of -Os and the
-       gather measurement runs on the shared default build. A default
-       tb_top build with both measurements then took 623 s of CPU, against
-       1,061 s before, and ``test-top-macros`` 641 s against 933 s. The
-       whole run has not been measured on two cores again.
+     - Its 24 induction tasks took 2,577 s of wall time in the two-core CI
+       run (``make formal``, one task at a time), longer than the other
+       proofs together.
 
 Tests
 =====
@@ -152,6 +142,14 @@ Tests
      - The reorder buffer test covers it (237 such cycles).
    * - The carry into ``CYCLE_HI`` is tested by forcing the low counter
      - A real carry takes 2^32 cycles.
+   * - The copies of the pooling unit's operand select are not compared
+     - The checker of ``fsh_pool`` watches the first copy of the mean select
+       only. The copies have the same inputs by construction.
+   * - A reduced lane build of ``fsh_deq`` and ``fsh_pool`` has no test in
+       the suite
+     - ``LANES`` below 64 is used only for layout. A copy of the pooling
+       testbench that compares the built lanes passed at LANES 2 and 4 once,
+       outside the suite.
 
 Mutants
 =======

@@ -40,14 +40,11 @@ mix coverage and plain runs in one build folder. Testbenches that are
 kept as file targets (the floating-point and index fetch tests) and the
 shared ``tb_top`` builds are rebuilt when the Verilator flags change.
 
-Of the three ``tb_top`` builds, only those named in ``COV_TOP_BUILDS``
-(``small`` unless you set it) are instrumented. The top-level runs on the
-default and mid builds, the gather measurement and the top level on the
-macro models run on plain builds and are not counted. The coverage builds
-of ``tb_top`` take most of the CPU time of a coverage run (see the figures
-below), and the unit tests and the small build reach the same RTL. The
-macro branches of the RAM wrappers are reached by ``test-macros``. To count
-every top-level run, set ``COV_TOP_BUILDS="default small mid"``.
+The three ``tb_top`` builds named in ``COV_TOP_BUILDS`` (all of them unless
+you set it) are instrumented, and the measurements run on the instrumented
+default build. The top level on the macro models runs on a plain build of
+its own and is not counted. The macro branches of the RAM wrappers are
+reached by ``test-macros``.
 
 The coverage file of a run is created empty before the run starts and is
 written by the simulator when the run ends with ``$finish``. A run that
@@ -412,11 +409,10 @@ Measured coverage
 =================
 
 The figures below come from the test and coverage stages of ``.ci/run``
-(``make coverage-clean test COVERAGE=1`` and ``make coverage-report``, with
-``COV_TOP_BUILDS=small``), on 59 run files: every
-unit test group, ``test-macros``, and the ``test-top`` and
-``test-top-directed`` runs on the small build. Every one of the 75 cover
-points was hit.
+(``make coverage-clean test COVERAGE=1`` and ``make coverage-report``), on
+94 run files: every unit test group, ``test-macros``, the ``test-top`` and
+``test-top-directed`` runs on all three builds and both measurements.
+Every one of the 75 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -438,11 +434,11 @@ points was hit.
      - 488 of 488 (100%)
      - 161 of 161 (100%)
    * - deq
-     - 30 of 30 (100%)
-     - 22 of 22 (100%)
+     - 38 of 38 (100%)
+     - 24 of 24 (100%)
    * - pool
-     - 108 of 108 (100%)
-     - 62 of 62 (100%)
+     - 130 of 130 (100%)
+     - 72 of 72 (100%)
    * - spad
      - 151 of 151 (100%)
      - 62 of 62 (100%)
@@ -456,28 +452,29 @@ points was hit.
      - 153 of 153 (100%)
      - 88 of 88 (100%)
    * - fp
-     - 176 of 176 (100%)
-     - 106 of 106 (100%)
+     - 154 of 154 (100%)
+     - 92 of 92 (100%)
    * - prims
      - 123 of 123 (100%)
      - 66 of 66 (100%)
    * - total
-     - 2,860 of 2,860 (100%)
-     - 1,261 of 1,261 (100%)
+     - 2,868 of 2,868 (100%)
+     - 1,259 of 1,259 (100%)
 
-The exclusions remove 33 points. Without them the total is 99.4% of the
-lines and 99.3% of the branches, and the lowest unit is ``flat`` with 94.6%
-of its lines. The packages and ``fsh_top`` have no points of their own.
+The exclusions remove 33 points. The totals without them were last taken
+before the pooling and multiplier changes (99.4% of the lines and 99.3% of
+the branches, lowest unit ``flat`` with 94.6% of its lines). The packages and ``fsh_top`` have no points of their own.
 
 Cost of coverage
 ----------------
 
 A coverage build costs more CPU time than a plain one. ``make test-ia``
 took 203 s of CPU time plain and 273 s with ``COVERAGE=1`` (three testbench
-builds and their runs). The coverage build of the small ``tb_top`` took
-1,415 s of CPU time, while the four ``test-top`` runs on it took 26 s. The
-coverage builds of the default and mid ``tb_top`` were stopped unfinished
-after more than 5,700 s and 2,100 s of CPU time, which is why
-``COV_TOP_BUILDS`` names the small build only. A plain ``tb_top`` build was
-not timed. These figures were taken on a shared, loaded machine, so they
-compare with each other but not with another machine.
+builds and their runs). The run-once code of every Verilator build
+(constructors, initial blocks and the coverage point tables) is compiled at
+``-O0``. Before that, the coverage build of the small ``tb_top`` took
+1,415 s of CPU time, and those of the default and mid builds were stopped
+after more than 5,700 s and 2,100 s. Since then the coverage build of the
+default ``tb_top`` took 325 s against 209 s plain, and the coverage build of
+the small one 246 s. These figures were taken on a shared, loaded machine, so
+they compare with each other but not with another machine.

@@ -41,9 +41,9 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-The design is not released. Timing of the pooling unit's two broadcast
-nets is not closed, layout is incomplete and the release-order proof covers
-two features a sample. `doc/known_issues.rst` lists every open item, failing
+The design is not released. Timing of the pooling unit's common enable is
+not closed before placement, layout is incomplete and the release-order
+proof covers two features a sample. `doc/known_issues.rst` lists every open item, failing
 check and missed target.
 
 | Feature | State |
@@ -66,7 +66,7 @@ check and missed target.
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
 | Bit-exact results | at least 99% of jobs | 100% of 3,165 jobs: seeds 1 to 160 and the directed cases on each build, default 1,111 of 1,111, small 1,054 of 1,054, mid 1,000 of 1,000, with both stamps checked to the cycle | `make regress` |
-| Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 8 listed exclusions (99.4% and 99.3% in total without them), 75 of 75 cover points | `make coverage` |
+| Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 8 listed exclusions, 75 of 75 cover points, with every tb_top build instrumented | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
 
 K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
@@ -92,7 +92,7 @@ linked as netlists, and the top is linked from the unit netlists.
 | `fsh_issue` | 8,226 | 0 | 1463.4 | `make synth-fsh_issue` |
 | `fsh_rob` | 118,510 | 74 | 406.3 | `make synth-fsh_rob` |
 | `fsh_deq` (from parts) | 492,422 | 0 | 526.3 | `make synth-fsh_deq` |
-| `fsh_pool` (from parts) | 588,136 | 0 | -1758.8 (46,415 endpoints) | `make synth-fsh_pool` |
+| `fsh_pool` (from parts) | 588,577 | 0 | -1742.8 (46,711 endpoints) | `make synth-fsh_pool` |
 | `fsh_spad` | 58,391 | 96 | 920.8 | `make synth-fsh_spad` |
 | `fsh_ia` (from parts) | 991,329 | 0 | 1310.0 | `make synth-fsh_ia` |
 | `fsh_flat` | 24,082 | 32 | 1256.3 | `make synth-fsh_flat` |
@@ -100,16 +100,20 @@ linked as netlists, and the top is linked from the unit netlists.
 | `fsh_top` (linked) | 2,441,668 | 238 | -5963.7 (80,494 endpoints) | `make synth-fsh_top SYN_RELINK=1` |
 
 The `fsh_cmd` and `fsh_issue` rows predate the last start-stamp change (71
-flops). Every failing endpoint lies behind one of two nets that reach the
-arithmetic part netlists with no buffer before placement: the common enable
-`pool_pipe_en` (1,549 pins, driven by the pooling unit's skid flop) and the
-weight select in front of the pooling unit's 64 multipliers (576 pins). With
-a 300 ps buffer tree assumed on the enable (OpenSTA `set_assigned_delay`),
-every path through it meets by 611.2 ps, and the weight select stays the
-worst path at -1531 ps. Its own delay is 1,866 ps through one AO21x1, and
-with a buffer tree the path from the dequantizer's weight flop into the
-first multiplier stage would take about 1.66 ns. No clock figure is claimed
-until a placed run of the pooling unit exists.
+flops), and the `fsh_top` row predates the operand select copies of the
+pooling unit described below. Every failing endpoint of `fsh_pool` lies
+behind the common enable `pool_pipe_en`, which leaves the pooling unit's skid
+flop with 770 loads in the unit netlist and reaches the arithmetic part
+netlists with no buffer before placement. With a 300 ps buffer tree assumed on
+the enable (OpenSTA `set_assigned_delay` on the skid flop), the unit meets by
+387.4 ps, and its worst path then runs from the weight bits of the
+dequantizer's output through one group's operand select (72 pins) into the
+first multiplier stage. The operand select of the 64 pooling multipliers is
+registered in a copy for every lane and, with the reciprocal, in a copy for
+every group of eight lanes, so that no select drives more than eight
+multipliers. The `fsh_pool` row was measured before the lane-count parameter
+was added, which leaves the default build's logic unchanged. No clock figure
+is claimed until a placed run of the pooling unit at full width exists.
 
 ### Layout
 
@@ -228,15 +232,16 @@ It runs these in three parallel chains sized from `nproc`, compiles every
 Verilator build through ccache, and ends with each stage's wall and CPU
 time. The test stage runs every test group with coverage
 (`make coverage-clean test COVERAGE=1`), and the coverage stage reports on
-those runs (`make coverage-report`), so the tests run once. A clean run
-pinned to two cores took 120 minutes before the top-level testbench builds
-were made cheaper, see `doc/known_issues.rst`.
+those runs (`make coverage-report`), so the tests run once. A clean run of
+`.ci/run` pinned to two cores with an empty HOME took 2,823 s (47 minutes),
+with 5,464 s of CPU time in the stages. The test stage took 2,809 s, formal
+1,974 s and mutants 2,662 s of wall time, side by side.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds. Waivers and their reasons are in `rtl/lint.vlt` or inline. |
 | `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
-| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Only the small tb_top build is instrumented (`COV_TOP_BUILDS`). |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Every tb_top build is instrumented (`COV_TOP_BUILDS`), and the top level on the macro models runs plain. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs; the release order at F = 2). `doc/formal.rst` gives the harnesses, sizes and tasks. |
 | `make mutants` | The 30 one-line faults of `dv/mutants/table.tsv`, each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
