@@ -128,27 +128,35 @@ synthesis cuts and refers the port delays to the clock tree, as the comments
 in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
 (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because the detailed route takes
 back a few picoseconds of it and the RAM macros ask 50 ps of hold at both
-corners.
+corners. The repair after clock tree synthesis runs from a hook
+(`syn/cts_hold.tcl`) that lets inserted buffers reach 50% of the instances
+instead of the stock 20%, because `flat`, with 32 macros, needed 6,625 hold
+buffers.
 
 The whole block is far too large to lay out on one machine, because
 60,000 cells take 18 GB to route and the interaction array alone holds 256
 processing elements of about 3,300 cells. Each unit is laid out alone
 instead, at the default build where it stays near 40,000 cells. The array and
-the scratchpad shrink their build parameters. The reorder buffer and the
-index unit stay near 70,000 and 93,000 cells at any build, and the pooling
-and dequantizing units take no parameter, so these are laid out submodule by
-submodule with the parameters their parent passes.
+the scratchpad shrink their build parameters, and the pooling and
+dequantizing units their lane count (`LANES 2`, which keeps lanes 0 and 32 of
+every chunk). The reorder buffer and the index unit stay near 70,000 and
+93,000 cells at any build, so they are laid out submodule by submodule with
+the parameters their parent passes. The two-lane dequantizer keeps its
+full-width ports (3,898 pins), so its run sets a core utilization of 25%
+instead of 40% to give them room.
 
 #### Results
 
-Each row was measured with `make pnr-run-<run>` (`PNR_CORES=3`, two runs at
-a time on a shared 8-core machine). Cells and area are counted in the final
-layout without fillers and tap cells, and the area includes the macros.
-Slack is the worst over all path groups, including the reset recovery and
-removal checks. Wall time is that of the make target, except for `idx_bag`,
-whose time is taken from the start and end of its run.
+Each row was measured with `make pnr-run-<run>` on a shared 8-core machine,
+with two to six threads and up to four runs at a time. Cells and area are
+counted in the final layout without fillers and tap cells, and the area
+includes the macros. Slack is the worst over all path groups, including the
+reset recovery and removal checks. For the first seven rows the time is the
+wall time of the make target (`idx_bag`: from the start and end of its run).
+The later runs were resumed after interruptions, so their time is the sum of
+the flow steps' elapsed times that `make pnr-check` reports.
 
-| Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Wall time (min) |
+| Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 39 |
 | `fp32_mul` | `fsh_fp32_mul` | none | 4,697 | 0 | 570.8 | 489.8 | 101.4 | 1309.6 | 50.3 | 0 | 0 | 43 |
@@ -157,6 +165,11 @@ whose time is taken from the start and end of its run.
 | `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 65 |
 | `idx_row` | `fsh_idx_row` | none | 10,737 | 2 | 2078.4 | 804.7 | 44.1 | 1273.3 | 8.5 | 0 | 0 | 61 |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,920 | 6 | 3526.3 | 370.2 | 60.5 | 974.4 | 14.2 | 0 | 0 | 87 |
+| `idx_walk` | `fsh_idx_walk` | none | 18,308 | 4 | 3445.1 | 339.6 | 49.5 | 938.0 | 24.0 | 0 | 0 | 66 |
+| `idx_off` | `fsh_idx_off` | none | 20,117 | 10 | 5401.6 | 955.0 | 34.7 | 1406.6 | 17.9 | 0 | 0 | 46 |
+| `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 |
+| `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 |
+| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 |
 
 The `fp32_add`, `fp32_mul`, `idx_bag` and `issue` runs were made before the
 hold margin was added, with a margin of 0 ps, and passed. The first
@@ -164,19 +177,22 @@ hold margin was added, with a margin of 0 ps, and passed. The first
 5.1 ps on 43 inputs of the register-file macros (write data from the
 `fsh_ram_1r1w` wrapper's `wr_data_s1` register). It was then taken again
 from clock tree synthesis with the 20 ps margin, and the row shows that run.
+The `fp32_mul` row predates the move of the shared decode and rounding stages
+into `fsh_fp32_mul_core`, which was checked equivalent with eqy outside the
+repository. Runs up to `idx_off` repaired hold at clock tree synthesis with
+the stock step. The first `flat` run stopped there with the stock 20% buffer
+cap, and the `flat` and `idx_off` routes were each taken again after the
+machine ran out of memory with several routes at once.
 
 The other runs have not been laid out yet:
 
 | Run | Design | Build parameters | Cells after synthesis | Macros | Reason |
 |---|---|---|---|---|---|
-| `idx_off` | `fsh_idx_off` | none | 15,632 | 10 | not laid out yet |
-| `idx_walk` | `fsh_idx_walk` | none | 16,588 | 4 | not laid out yet |
-| `flat` | `fsh_flat` | default build | 24,114 | 32 | not laid out yet |
 | `idx_list` | `fsh_idx_list` | none | 24,650 | 10 | not laid out yet |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
-| `ow` | `fsh_ow` | default build | 32,852 | 0 | not laid out yet |
-| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,549 | 0 | not laid out yet |
 | `cmd` | `fsh_cmd` | default build | 34,688 | 0 | not laid out yet |
+| `deq` | `fsh_deq` | LANES 2 | 20,578 | 0 | not laid out yet |
+| `pool` | `fsh_pool` | LANES 2 | 22,969 | 0 | not laid out yet |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
 
 Cells after synthesis are counted by `make pnr-synth-<run>`, and the `cmd`
@@ -196,11 +212,12 @@ Verilator cannot run the PDK sequential cells (UDP tables and delayed timing
 check nets), so `make gate-top` takes them from `dv/gate/asap7_seq.v` and the
 combinational cells from the PDK. A run taken at reduced build parameters
 needs a top-level build of the same parameters for `make gate-top`. A second
-reset testbench (`tb_reset_ow.sv`) is ready for the `ow` run.
+reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
 | Check | Netlist | Result | Make target |
 |---|---|---|---|
 | reset from X | `fsh_rob_bagq`, final layout | PASS, both controls known in reset and for 8 cycles after it | `make gate-reset` |
+| reset from X | `fsh_ow`, final layout | PASS, every control output known in reset and for 8 cycles after it | `make gate-reset GATE_RUN=ow` |
 | first top-level job | `fsh_rob_bagq`, final layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 324 | `make gate-top` |
 
 #### Targets
