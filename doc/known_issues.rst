@@ -46,22 +46,23 @@ Timing and sign-off
        INT4 scale, although the quantized value has at most eight
        significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
-     - Seven of the sixteen runs are laid out and pass every check
-       (``fp32_add``, ``fp32_mul``, ``idx_bag``, ``rob_bagq``, ``issue``,
-       ``idx_row``, ``rob_win``). The other runs, which hold most of the logic (``ow``,
-       ``cmd``, ``flat``, ``ia``, ``spad``, ``rob_rport``, ``idx_list``,
-       ``idx_walk``, ``idx_off``), have not been laid out. At the measured
-       rate on the shared machine (87 minutes for 13,900 cells with three
-       threads) the largest take several hours each.
+     - Twelve of the eighteen runs are laid out and pass every check. The
+       runs ``cmd``, ``deq``, ``pool``, ``idx_list``, ``rob_rport`` and
+       ``spad`` have not been laid out. A detailed route of 20,000 to 35,000
+       cells took 8 to 15 GB here, so the routes had to run about one at a
+       time on the shared machine.
    * - Hold slack at the fast corner is thin where RAM macros sit
      - With the 20 ps repair margin, ``idx_row`` ends at 8.5 ps, ``rob_bagq``
-       at 12.4 ps and ``rob_win`` at 14.2 ps of fast-corner hold, every one on
-       a write-data input of a register-file macro, because the detailed route
-       takes back up to 11.5 ps. A larger run can lose more.
+       at 12.4 ps, ``rob_win`` at 14.2 ps, ``idx_off`` at 17.9 ps and
+       ``flat`` at 18.5 ps of fast-corner hold, on inputs of the RAM macros,
+       because the detailed route takes back up to 11.5 ps. A larger run can
+       lose more.
    * - Four runs were laid out before the hold margin was added
      - ``fp32_add``, ``fp32_mul``, ``idx_bag`` and ``issue`` were laid out with
        a hold repair margin of 0 ps and passed. They have not been run again
-       with the 20 ps margin that ``syn/config.mk`` now sets.
+       with the 20 ps margin that ``syn/config.mk`` now sets. The ``fp32_mul``
+       layout also predates ``fsh_fp32_mul_core``, which holds the same logic
+       (checked with eqy outside the repository).
    * - The pooling and dequantizing units are laid out only as their
        floating-point parts
      - ``fsh_pool`` and ``fsh_deq`` hold 64 lanes (``POOL_LANES``) and take no
@@ -77,10 +78,11 @@ Timing and sign-off
      - ``fsh_spad`` shrinks only to 42,759 cells at ARRAY_N 2, D_MAX 256,
        F_MAX 64. Smaller D_MAX and F_MAX put its RAMs under 4,096 bits, so they
        become flops (225,062 cells at the small build).
-   * - The netlist checks cover one small run
-     - ``make gate`` was run on the ``fsh_rob_bagq`` layout only, a queue of
-       3,316 cells with two control outputs. ``dv/gate/`` has a reset
-       testbench for ``fsh_ow`` too, but that run has not been laid out.
+   * - The netlist checks cover two runs
+     - ``make gate`` (reset from X and the first top-level job) was run on the
+       ``fsh_rob_bagq`` layout, a queue of 3,316 cells with two control
+       outputs, and ``make gate-reset GATE_RUN=ow`` on the ``fsh_ow`` layout.
+       The first top-level job has not been run on the ``fsh_ow`` netlist.
    * - Zero-delay netlist simulation
      - ``make gate-top`` runs without SDF and with two-state sequential cell
        models, so it checks function, not timing or X propagation. X is checked
