@@ -628,6 +628,9 @@ module tb_top
     waiting_for = $sformatf("the completion entry of job %0d", k);
     reg_read(REG_CQ_COUNT, count);
     irq_seen = irq;
+
+    // A read cut off by the reset in mid-traffic returns zero from the driver, not from the engine
+    if (abort_run) return;
     if (count == 0) begin
       report_error($sformatf("CQ_COUNT is zero while job %0d was signalled", k));
       return;
