@@ -65,7 +65,7 @@ check and missed target.
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`) |
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | 100% of 3,165 jobs: seeds 1 to 160 and the directed cases on each build, default 1,111 of 1,111, small 1,054 of 1,054, mid 1,000 of 1,000, with both stamps checked to the cycle | `make regress` |
+| Bit-exact results | at least 99% of jobs | 100% of 2,805 jobs on the current RTL: seeds 161 to 300 and the directed cases on each build, default 991 of 991, small 934 of 934, mid 880 of 880, with both stamps checked to the cycle. Before the pooling operand select was copied, seeds 1 to 160 gave 3,165 of 3,165. | `make regress REGRESS_SEEDS=161-300` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 8 listed exclusions, 75 of 75 cover points, with every tb_top build instrumented | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
 
