@@ -144,6 +144,10 @@ Tests
      - The reorder buffer test covers it (237 such cycles).
    * - The carry into ``CYCLE_HI`` is tested by forcing the low counter
      - A real carry takes 2^32 cycles.
+   * - Two top-level register checks do not know about the mid-traffic reset
+     - ``check_stop_idle`` and ``check_cq_full`` in the top-level testbench
+       compare register reads without asking whether the run was cut off by
+       ``+reset_mid``. No case combines them with that reset today.
    * - The copies of the pooling unit's operand select are not compared
      - The checker of ``fsh_pool`` watches the first copy of the mean select
        only. The copies have the same inputs by construction.
