@@ -46,9 +46,9 @@ Timing and sign-off
        INT4 scale, although the quantized value has at most eight
        significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
-     - Twelve of the eighteen runs are laid out and pass every check. The
-       runs ``cmd``, ``deq``, ``pool``, ``idx_list``, ``rob_rport`` and
-       ``spad`` have not been laid out. A detailed route of 20,000 to 35,000
+     - Fourteen of the eighteen runs are laid out and pass every check. The
+       runs ``deq``, ``idx_list``, ``rob_rport`` and ``spad`` have not been
+       laid out. A detailed route of 20,000 to 35,000
        cells took 8 to 15 GB here, so the routes had to run about one at a
        time on the shared machine.
    * - Hold slack at the fast corner is thin where RAM macros sit
@@ -63,11 +63,13 @@ Timing and sign-off
        with the 20 ps margin that ``syn/config.mk`` now sets. The ``fp32_mul``
        layout also predates ``fsh_fp32_mul_core``, which holds the same logic
        (checked with eqy outside the repository).
-   * - The pooling and dequantizing units are laid out only as their
-       floating-point parts
-     - ``fsh_pool`` and ``fsh_deq`` hold 64 lanes (``POOL_LANES``) and take no
-       lane parameter. Their lane control, alignment and accumulator registers
-       outside ``fsh_fp32_mul`` and ``fsh_fp32_add`` are not laid out.
+   * - The pooling and dequantizing units are laid out at two lanes
+     - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
+       LANES 2, which keeps lanes 0 and 32 of every chunk. ``pool`` passes
+       (22,324 cells, +266.5 ps at the slow corner). ``deq`` has not been
+       laid out. A two-lane layout does not carry the load of the signals
+       that fan out to all 64 lanes (the common enable, ``scale_s1`` and the
+       multiplier operands).
    * - The reorder buffer and index unit are laid out only as their submodules
      - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs,
        and ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
@@ -79,10 +81,11 @@ Timing and sign-off
        F_MAX 64. Smaller D_MAX and F_MAX put its RAMs under 4,096 bits, so they
        become flops (225,062 cells at the small build).
    * - The netlist checks cover two runs
-     - ``make gate`` (reset from X and the first top-level job) was run on the
-       ``fsh_rob_bagq`` layout, a queue of 3,316 cells with two control
-       outputs, and ``make gate-reset GATE_RUN=ow`` on the ``fsh_ow`` layout.
-       The first top-level job has not been run on the ``fsh_ow`` netlist.
+     - ``make gate`` (reset from X and the first top-level job) passes on the
+       ``fsh_rob_bagq`` and ``fsh_ow`` layouts. ``make gate-top`` fails to
+       build for ``cmd``, ``flat``, ``idx_off`` and ``idx_walk``, because a
+       netlist has no module parameters for ``fsh_top`` to set and flattens
+       unpacked array ports.
    * - Zero-delay netlist simulation
      - ``make gate-top`` runs without SDF and with two-state sequential cell
        models, so it checks function, not timing or X propagation. X is checked

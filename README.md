@@ -170,6 +170,8 @@ the flow steps' elapsed times that `make pnr-check` reports.
 | `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 |
+| `pool` | `fsh_pool` | LANES 2 | 22,324 | 0 | 2937.2 | 266.5 | 56.5 | 1200.5 | 36.4 | 0 | 0 | 46 |
+| `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 |
 
 The `fp32_add`, `fp32_mul`, `idx_bag` and `issue` runs were made before the
 hold margin was added, with a margin of 0 ps, and passed. The first
@@ -190,9 +192,7 @@ The other runs have not been laid out yet:
 |---|---|---|---|---|---|
 | `idx_list` | `fsh_idx_list` | none | 24,650 | 10 | not laid out yet |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
-| `cmd` | `fsh_cmd` | default build | 34,688 | 0 | not laid out yet |
 | `deq` | `fsh_deq` | LANES 2 | 20,578 | 0 | not laid out yet |
-| `pool` | `fsh_pool` | LANES 2 | 22,969 | 0 | not laid out yet |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
 
 Cells after synthesis are counted by `make pnr-synth-<run>`, and the `cmd`
@@ -211,13 +211,18 @@ default) and runs two checks on it:
 Verilator cannot run the PDK sequential cells (UDP tables and delayed timing
 check nets), so `make gate-top` takes them from `dv/gate/asap7_seq.v` and the
 combinational cells from the PDK. A run taken at reduced build parameters
-needs a top-level build of the same parameters for `make gate-top`. A second
+needs a top-level build of the same parameters for `make gate-top`, and a
+netlist keeps no module parameters or unpacked array ports, so `make gate-top`
+builds only for a unit that `fsh_top` instantiates without parameters and
+with packed ports (`ow` and `rob_bagq`; it fails to build for `cmd`, `flat`,
+`idx_off` and `idx_walk`). A second
 reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
 | Check | Netlist | Result | Make target |
 |---|---|---|---|
 | reset from X | `fsh_rob_bagq`, final layout | PASS, both controls known in reset and for 8 cycles after it | `make gate-reset` |
 | reset from X | `fsh_ow`, final layout | PASS, every control output known in reset and for 8 cycles after it | `make gate-reset GATE_RUN=ow` |
+| first top-level job | `fsh_ow`, final layout | PASS, 1 of 1 jobs bit-exact, job complete at cycle 318 | `make gate-top GATE_RUN=ow` |
 | first top-level job | `fsh_rob_bagq`, final layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 324 | `make gate-top` |
 
 #### Targets
