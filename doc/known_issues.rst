@@ -84,8 +84,9 @@ Timing and sign-off
      - ``make gate`` (reset from X and the first top-level job) passes on the
        ``fsh_rob_bagq`` and ``fsh_ow`` layouts. ``make gate-top`` fails to
        build for ``cmd``, ``flat``, ``idx_off`` and ``idx_walk``, because a
-       netlist has no module parameters for ``fsh_top`` to set and flattens
-       unpacked array ports.
+       netlist has no module parameters for ``fsh_top`` to set (``cmd``,
+       ``flat``), flattens unpacked array ports (``idx_off``) and lacks the
+       internal nets that the index unit's checker reads (``idx_walk``).
    * - Zero-delay netlist simulation
      - ``make gate-top`` runs without SDF and with two-state sequential cell
        models, so it checks function, not timing or X propagation. X is checked
