@@ -211,11 +211,12 @@ default) and runs two checks on it:
 Verilator cannot run the PDK sequential cells (UDP tables and delayed timing
 check nets), so `make gate-top` takes them from `dv/gate/asap7_seq.v` and the
 combinational cells from the PDK. A run taken at reduced build parameters
-needs a top-level build of the same parameters for `make gate-top`, and a
-netlist keeps no module parameters or unpacked array ports, so `make gate-top`
-builds only for a unit that `fsh_top` instantiates without parameters and
-with packed ports (`ow` and `rob_bagq`; it fails to build for `cmd`, `flat`,
-`idx_off` and `idx_walk`). A second
+needs a top-level build of the same parameters for `make gate-top`. A
+netlist keeps no module parameters, unpacked array ports or internal nets, so
+`make gate-top` builds only for a unit that `fsh_top` instantiates without
+parameters, with packed ports and without a checker that reads its inside
+(`ow` and `rob_bagq`; it fails to build for `cmd`, `flat`, `idx_off` and
+`idx_walk`). A second
 reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
 | Check | Netlist | Result | Make target |
