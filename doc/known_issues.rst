@@ -46,9 +46,8 @@ Timing and sign-off
        INT4 scale, although the quantized value has at most eight
        significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
-     - Fourteen of the eighteen runs are laid out and pass every check. The
-       runs ``deq``, ``idx_list``, ``rob_rport`` and ``spad`` have not been
-       laid out. A detailed route of 20,000 to 35,000
+     - Fifteen of the eighteen runs are laid out and pass every check. The
+       runs ``idx_list``, ``rob_rport`` and ``spad`` have not been laid out. A detailed route of 20,000 to 35,000
        cells took 8 to 15 GB here, so the routes had to run about one at a
        time on the shared machine.
    * - Hold slack at the fast corner is thin where RAM macros sit
@@ -65,9 +64,9 @@ Timing and sign-off
        (checked with eqy outside the repository).
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
-       LANES 2, which keeps lanes 0 and 32 of every chunk. ``pool`` passes
-       (22,324 cells, +266.5 ps at the slow corner). ``deq`` has not been
-       laid out. A two-lane layout does not carry the load of the signals
+       LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,324
+       and 20,339 cells, +266.5 ps and +838.2 ps at the slow corner). A
+       two-lane layout does not carry the load of the signals
        that fan out to all 64 lanes (the common enable, ``scale_s1`` and the
        multiplier operands).
    * - The reorder buffer and index unit are laid out only as their submodules

@@ -170,6 +170,7 @@ the flow steps' elapsed times that `make pnr-check` reports.
 | `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 |
+| `deq` | `fsh_deq` | LANES 2 | 20,339 | 0 | 2548.5 | 838.2 | 58.7 | 1479.1 | 37.6 | 0 | 0 | 37 |
 | `pool` | `fsh_pool` | LANES 2 | 22,324 | 0 | 2937.2 | 266.5 | 56.5 | 1200.5 | 36.4 | 0 | 0 | 46 |
 | `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 |
 
@@ -192,7 +193,6 @@ The other runs have not been laid out yet:
 |---|---|---|---|---|---|
 | `idx_list` | `fsh_idx_list` | none | 24,650 | 10 | not laid out yet |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
-| `deq` | `fsh_deq` | LANES 2 | 20,578 | 0 | not laid out yet |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
 
 Cells after synthesis are counted by `make pnr-synth-<run>`, and the `cmd`
