@@ -46,8 +46,8 @@ Timing and sign-off
        INT4 scale, although the quantized value has at most eight
        significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
-     - Fifteen of the eighteen runs are laid out and pass every check. The
-       runs ``idx_list``, ``rob_rport`` and ``spad`` have not been laid out. A detailed route of 20,000 to 35,000
+     - Sixteen of the eighteen runs are laid out and pass every check. The
+       runs ``rob_rport`` and ``spad`` have not been laid out. A detailed route of 20,000 to 35,000
        cells took 8 to 15 GB here, so the routes had to run about one at a
        time on the shared machine.
    * - Hold slack at the fast corner is thin where RAM macros sit

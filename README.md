@@ -167,6 +167,7 @@ the flow steps' elapsed times that `make pnr-check` reports.
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,920 | 6 | 3526.3 | 370.2 | 60.5 | 974.4 | 14.2 | 0 | 0 | 87 |
 | `idx_walk` | `fsh_idx_walk` | none | 18,308 | 4 | 3445.1 | 339.6 | 49.5 | 938.0 | 24.0 | 0 | 0 | 66 |
 | `idx_off` | `fsh_idx_off` | none | 20,117 | 10 | 5401.6 | 955.0 | 34.7 | 1406.6 | 17.9 | 0 | 0 | 46 |
+| `idx_list` | `fsh_idx_list` | none | 27,237 | 10 | 6447.2 | 589.7 | 56.9 | 1544.7 | 28.7 | 0 | 0 | 47 |
 | `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 |
@@ -191,7 +192,6 @@ The other runs have not been laid out yet:
 
 | Run | Design | Build parameters | Cells after synthesis | Macros | Reason |
 |---|---|---|---|---|---|
-| `idx_list` | `fsh_idx_list` | none | 24,650 | 10 | not laid out yet |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
 
