@@ -186,7 +186,10 @@ into `fsh_fp32_mul_core`, which was checked equivalent with eqy outside the
 repository. Runs up to `idx_off` repaired hold at clock tree synthesis with
 the stock step. The first `flat` run stopped there with the stock 20% buffer
 cap, and the `flat` and `idx_off` routes were each taken again after the
-machine ran out of memory with several routes at once.
+machine ran out of memory with several routes at once. The last `flat` route
+was started from its global route by calling the flow directly, because its
+unchanged sources had been copied again and the make target would have
+started over from synthesis.
 
 The other runs have not been laid out yet:
 
@@ -195,8 +198,7 @@ The other runs have not been laid out yet:
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
 
-Cells after synthesis are counted by `make pnr-synth-<run>`, and the `cmd`
-figure by `make synth`.
+Cells after synthesis are counted by `make pnr-synth-<run>`.
 
 #### Netlist checks
 
