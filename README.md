@@ -260,7 +260,8 @@ time. The test stage runs every test group with coverage
 those runs (`make coverage-report`), so the tests run once. A clean run of
 `.ci/run` pinned to two cores with an empty HOME took 2,823 s (47 minutes),
 with 5,464 s of CPU time in the stages. The test stage took 2,809 s, formal
-1,974 s and mutants 2,662 s of wall time, side by side.
+1,974 s and mutants 2,662 s of wall time, side by side. On all eight cores a
+clean run took 1,012 s (17 minutes).
 
 | Target | What it does |
 |---|---|
