@@ -925,6 +925,57 @@ module tb_top
     if (desc_fetches != 0) report_error("descriptor read after an ignored doorbell");
   endtask
 
+  // Scenario checks cut off by the reset in mid-traffic
+  localparam string STOP_IDLE_CHECK = "STOP and IDLE";
+  localparam string CQ_FULL_CHECK = "full completion queue";
+
+  bit checks_cut[string];
+  bit cut_any;
+
+  // Log the step the reset cut off and leave its registers to be judged after the reset
+  function automatic bit cut_off(input string check, input string step);
+    if (!abort_run) return 1'b0;
+    $display("top: the reset in mid-traffic at cycle %0d cut off the %s check %s, %s",
+             tb_cycle, check, step, "so that step is not judged in this run");
+    checks_cut[check] = 1'b1;
+    cut_any = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // The registers a cut-off check was reading, at their reset values
+  task automatic check_after_cut();
+    bit [31:0] count;
+    if (checks_cut.exists(STOP_IDLE_CHECK)) begin
+      $display("top: %s check cut off by the reset: CTRL, STATUS and the ring registers after it",
+               STOP_IDLE_CHECK);
+      reg_expect(REG_CTRL, 0, '1, "CTRL after a reset with STOP set");
+      reg_expect(REG_STATUS, STATUS_IDLE, 32'h71, "STATUS after a reset with jobs in flight");
+      reg_expect(REG_RING_SIZE, 0, '1, "RING_SIZE after a reset with STOP set");
+      reg_expect(REG_RING_TAIL, 0, '1, "RING_TAIL after a reset with a descriptor waiting");
+      reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after a reset with STOP set");
+      reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after a reset with STOP set");
+      if (desc_fetches != 0)
+        report_error($sformatf("%0d descriptors read after a reset with STOP set", desc_fetches));
+    end
+    if (checks_cut.exists(CQ_FULL_CHECK)) begin
+      $display("top: %s check cut off by the reset: the completion queue, STATUS and irq after it",
+               CQ_FULL_CHECK);
+      if (irq) report_error("irq high after a reset with completions waiting");
+      reg_expect(REG_CTRL, 0, '1, "CTRL after a reset with completions waiting");
+      reg_expect(REG_STATUS, STATUS_IDLE, 32'h79, "STATUS after a reset with completions waiting");
+      for (bit [11:0] addr = REG_CQ_COUNT; addr <= REG_CQ_END_HI; addr += 4)
+        reg_expect(addr, 0, '1, $sformatf(
+                   "completion register 0x%03h after a reset with completions waiting", addr));
+      reg_write(REG_CQ_POP, 0);
+      reg_read(REG_CQ_COUNT, count);
+      if (count != 0)
+        report_error($sformatf("CQ_COUNT reads %0d after a pop of the queue emptied by reset",
+                               count));
+      reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after a reset with completions waiting");
+    end
+    checks_cut.delete();
+  endtask
+
   // STOP holds back descriptor fetches and IDLE follows the jobs in flight
   task automatic check_stop_idle();
     bit [31:0] status;
@@ -938,6 +989,7 @@ module tb_top
     $display("top: STOP with job 0 in flight at cycle %0d", tb_cycle);
     reg_write(REG_CTRL, ctrl | CTRL_STOP);
     reg_read(REG_STATUS, status);
+    if (cut_off(STOP_IDLE_CHECK, "as STOP was set")) return;
     if (status[0] || status[6:4] == 0)
       report_error($sformatf("STATUS reads 0x%08h with job 0 in flight", status));
     reg_write(REG_RING_SIZE, ring_size + 1);
@@ -953,11 +1005,12 @@ module tb_top
     deadline = tb_cycle + 100000;
     do begin
       reg_read(REG_STATUS, status);
-      if (abort_run) return;
+      if (cut_off(STOP_IDLE_CHECK, "while waiting for IDLE")) return;
     end while (!status[0] && tb_cycle < deadline);
     if (!status[0]) report_error("IDLE never set after STOP");
     if (status[6:4] != 0) report_error($sformatf("STATUS reads 0x%08h with IDLE set", status));
     reg_read(REG_RING_HEAD, head);
+    if (cut_off(STOP_IDLE_CHECK, "with the engine stopped")) return;
     fetched = desc_fetches;
     if (head != fetched % ring_size || fetched == 0)
       report_error($sformatf("RING_HEAD %0d after %0d descriptor reads", head, fetched));
@@ -967,6 +1020,7 @@ module tb_top
     reg_expect(REG_RING_HEAD, head, '1, "RING_HEAD while stopped");
     reg_expect(REG_STATUS, STATUS_IDLE, 32'h71, "STATUS while stopped");
     reg_read(REG_CQ_COUNT, count);
+    if (cut_off(STOP_IDLE_CHECK, "with the engine stopped")) return;
     if (desc_fetches != fetched)
       report_error($sformatf("%0d descriptors read while stopped", desc_fetches - fetched));
     if (count != fetched - collected)
@@ -975,6 +1029,7 @@ module tb_top
                    ));
     $display("top: stopped with %0d jobs fetched, %0d completions waiting", fetched, count);
     reg_write(REG_CTRL, ctrl | CTRL_ENABLE);
+    void'(cut_off(STOP_IDLE_CHECK, "as STOP was cleared"));
   endtask
 
   // A full completion queue holds back fetches until an entry is popped
@@ -987,7 +1042,7 @@ module tb_top
     do begin
       wait_cycles(50);
       reg_read(REG_CQ_COUNT, count);
-      if (abort_run) return;
+      if (cut_off(CQ_FULL_CHECK, "while the queue filled")) return;
     end while (count < CQ_DEPTH && tb_cycle < deadline);
     if (count != CQ_DEPTH) begin
       report_error($sformatf("CQ_COUNT reads %0d, expected a full queue of %0d", count, CQ_DEPTH));
@@ -995,6 +1050,7 @@ module tb_top
     end
     $display("top: completion queue full at cycle %0d", tb_cycle);
     reg_read(REG_STATUS, status);
+    if (cut_off(CQ_FULL_CHECK, "with the queue full")) return;
     if (status[3] != 1'b1 || status[6:4] != 0)
       report_error($sformatf("STATUS reads 0x%08h with the completion queue full", status));
     if (irq_mode && !irq) report_error("irq low with a full completion queue");
@@ -1002,15 +1058,18 @@ module tb_top
     reg_expect(REG_CQ_COUNT, CQ_DEPTH, '1, "CQ_COUNT while full");
     reg_expect(REG_RING_HEAD, CQ_DEPTH % ring_size, '1, "RING_HEAD while the queue is full");
     reg_expect(REG_STATUS, STATUS_IDLE | 32'h8, 32'h79, "STATUS while the queue is full");
+    if (cut_off(CQ_FULL_CHECK, "with the queue full")) return;
     if (desc_fetches != CQ_DEPTH)
       report_error($sformatf(
                    "%0d descriptors read with a completion queue of %0d", desc_fetches, CQ_DEPTH));
 
     // One pop lets exactly one more job in
     collect_completion(collected);
+    if (cut_off(CQ_FULL_CHECK, "as the oldest entry was popped")) return;
     collected++;
     deadline = tb_cycle + 20000;
     while (desc_fetches == CQ_DEPTH && tb_cycle < deadline && !abort_run) @(posedge clk);
+    if (cut_off(CQ_FULL_CHECK, "after one pop")) return;
     if (desc_fetches != CQ_DEPTH + 1)
       report_error($sformatf("%0d descriptors read after one pop of a full queue", desc_fetches));
   endtask
@@ -1168,6 +1227,7 @@ module tb_top
     reg_expect(REG_STATUS, STATUS_IDLE, '1, "STATUS after reset");
     reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
     reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after reset");
+    check_after_cut();
     if (case_checks.exists("registers") && attempt == 0) check_registers();
     if (case_checks.exists("cycle")) check_cycle_counter();
     if (abort_run) return;
@@ -1444,6 +1504,10 @@ module tb_top
     end
     if ((reset_mid || reset_configured) && resets_in_traffic == 0)
       report_error("the case finished before the reset in mid-traffic");
+    if (reset_mid && resets_in_traffic != 0 && !cut_any &&
+        (case_checks.exists("stop_idle") || case_checks.exists("cq_full")))
+      report_error({"the reset in mid-traffic cut off neither the STOP and IDLE check ",
+                    "nor the full completion queue check"});
     if (case_checks.exists("table_prefetch")) check_table_prefetch();
     u_perf_mon.report();
 

@@ -107,7 +107,7 @@ TOP_DIRECTED_JOBS  ?= 4
 TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_decerr bf16_d80_unaligned \
                       first_error_order empty_bag_mean slverr_last_row reset_mid_traffic \
                       desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers \
-                      ecc_inject stray_after_reset cycle_stamps
+                      ecc_inject stray_after_reset cycle_stamps stop_idle_reset cq_full_reset
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
                         f_not_multiple_n16 latency_every_f_n16
 TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8
