@@ -29,16 +29,6 @@ module fsh_deq
     $error("fsh_deq: LANES %0d must be even and 2 to %0d", LANES, POOL_LANES);
   end
 
-  // Take a reduced build's lanes from the bottom of both halves of the chunk,
-  // so FP32 pieces of either half still land in built lanes.
-  function automatic int lane_position(int lane);
-    return (lane < HALF_LANES) ? lane : POOL_LANES / 2 + lane - HALF_LANES;
-  endfunction
-
-  function automatic logic [LANES-1:0] built_mask(logic [POOL_LANES-1:0] mask);
-    for (int lane = 0; lane < LANES; lane++) built_mask[lane] = mask[lane_position(lane)];
-  endfunction
-
   typedef struct packed {
     pctl_t       ctl;
     logic [31:0] bias;
@@ -60,16 +50,17 @@ module fsh_deq
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
   assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
-  assign lane_mask = built_mask(
+  assign lane_mask = LANES'(pool_built_mask(
+      LANES,
       pool_lane_mask(
           rob_deq_piece.ctl.meta.dim,
           rob_deq_piece.ctl.chunk,
           rob_deq_piece.ctl.fmt == FMT_FP32,
           rob_deq_piece.ctl.half)
-  );
+  ));
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    localparam int POSITION = lane_position(lane);
+    localparam int POSITION = pool_lane_position(LANES, lane);
 
     logic [15:0] half_word;
     logic [ 7:0] quant;
@@ -181,7 +172,7 @@ module fsh_deq
   always_comb begin
     deq_pool_piece = '{ctl: stage_q[DEPTH-1].ctl, data: '0};
     for (int lane = 0; lane < LANES; lane++) begin
-      deq_pool_piece.data[32*lane_position(lane)+:32] = value[lane];
+      deq_pool_piece.data[32*pool_lane_position(LANES, lane)+:32] = value[lane];
     end
   end
 

@@ -292,6 +292,21 @@ package fsh_pkg;
     return mask;
   endfunction
 
+  // A build of fewer lanes keeps the bottom lanes of both halves of the chunk,
+  // so FP32 pieces of either half still land in built lanes.
+  function automatic int pool_lane_position(int lanes, int lane);
+    return (lane < lanes / 2) ? lane : POOL_LANES / 2 + lane - lanes / 2;
+  endfunction
+
+  // Chunk lane mask of the built lanes, packed from bit 0
+  function automatic logic [POOL_LANES-1:0] pool_built_mask(int lanes,
+                                                            logic [POOL_LANES-1:0] mask);
+    pool_built_mask = '0;
+    for (int lane = 0; lane < lanes; lane++) begin
+      pool_built_mask[lane] = mask[pool_lane_position(lanes, lane)];
+    end
+  endfunction
+
   // Error summary of one sample
   typedef struct packed {
     logic [ERR_KINDS-1:0]  errs;

@@ -36,23 +36,18 @@ module fsh_pool
     $error("fsh_pool: LANES %0d must be even and 2 to %0d", LANES, POOL_LANES);
   end
 
-  // Take a reduced build's lanes as the dequantizer does, from the bottom of
-  // both halves of the chunk, and write the other output lanes as zero.
-  function automatic int lane_position(int lane);
-    return (lane < LANES / 2) ? lane : POOL_LANES / 2 + lane - LANES / 2;
-  endfunction
-
-  function automatic logic [LANES-1:0] built_mask(logic [POOL_LANES-1:0] mask);
-    for (int lane = 0; lane < LANES; lane++) built_mask[lane] = mask[lane_position(lane)];
-  endfunction
-
+  // Map the built lanes onto the chunk and write the lanes left out as zero
   function automatic lanes_t built_data(logic [POOL_LANES*32-1:0] data);
-    for (int lane = 0; lane < LANES; lane++) built_data[lane] = data[32*lane_position(lane)+:32];
+    for (int lane = 0; lane < LANES; lane++) begin
+      built_data[lane] = data[32*pool_lane_position(LANES, lane)+:32];
+    end
   endfunction
 
   function automatic logic [POOL_LANES*16-1:0] chunk_data(logic [LANES-1:0][15:0] data);
     chunk_data = '0;
-    for (int lane = 0; lane < LANES; lane++) chunk_data[16*lane_position(lane)+:16] = data[lane];
+    for (int lane = 0; lane < LANES; lane++) begin
+      chunk_data[16*pool_lane_position(LANES, lane)+:16] = data[lane];
+    end
   endfunction
 
   // Hold the whole pipeline while a chunk waits in the skid register. The
@@ -139,9 +134,10 @@ module fsh_pool
 
   assign exit_ctl = piece_ctl_q[LOOP_OUT];
   assign exit_write = piece_valid_q[LOOP_OUT] && !exit_ctl.empty;
-  assign exit_mask = built_mask(
+  assign exit_mask = LANES'(pool_built_mask(
+      LANES,
       pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, exit_ctl.fmt == FMT_FP32, exit_ctl.half)
-  );
+  ));
 
   // A piece spaced exactly one loop depth behind the previous one into the
   // same lanes takes the sum at the adder output, before it is written back.
@@ -209,9 +205,9 @@ module fsh_pool
   lanes_t finish_data;
 
   // An FP32 chunk is complete when the second of its two last-row halves leaves
-  assign exit_chunk_mask = built_mask(
-      pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, 1'b0, 1'b0)
-  );
+  assign exit_chunk_mask = LANES'(pool_built_mask(
+      LANES, pool_lane_mask(exit_ctl.meta.dim, exit_ctl.chunk, 1'b0, 1'b0)
+  ));
   assign exit_two_halves = exit_ctl.fmt == FMT_FP32 && exit_chunk_mask[LANES/2];
   assign exit_finish = piece_valid_q[LOOP_OUT] &&
                        (exit_ctl.empty ||
@@ -302,29 +298,9 @@ module fsh_pool
   assign mean_next = exit_finish && exit_ctl.mode == MODE_MEAN && !exit_ctl.empty;
 
   // Register the mean select in every lane and the reciprocal in every group
-  // of eight lanes, so that no copy drives more than eight multipliers. The
-  // keep stops Yosys from merging the identical copies back into one flop.
-  for (genvar group = 0; group < GROUPS; group++) begin : g_weight
-    logic mean_q;
-    logic [31:0] recip_q;
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mean_q <= 1'b0;
-      end else if (en) begin
-        mean_q <= mean_next;
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (en) recip_q <= exit_ctl.recip;
-    end
-
-    assign mul_b[group] = mean_q ? recip_q : deq_pool_piece.ctl.weight;
-  end
-
+  // of eight lanes, so that no copy drives more than eight multipliers. A
+  // group's weight operand takes the select of its first lane. The keep stops
+  // Yosys from merging the identical copies back into one flop.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_operand
     logic mean_q;
 
@@ -338,6 +314,18 @@ module fsh_pool
     end
 
     assign mul_a[lane] = mean_q ? capture_data_q[lane] : in_data[lane];
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_weight
+    logic [31:0] recip_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (en) recip_q <= exit_ctl.recip;
+    end
+
+    assign mul_b[group] = g_operand[group*GROUP_LANES].mean_q ? recip_q
+                                                              : deq_pool_piece.ctl.weight;
   end
 
   // Hold a plain chunk beside the multiplier
@@ -379,7 +367,7 @@ module fsh_pool
 
   // Lanes above D are written as +0.0 whatever the bag
   for (genvar lane = 0; lane < LANES; lane++) begin : g_out
-    localparam int POSITION = lane_position(lane);
+    localparam int POSITION = pool_lane_position(LANES, lane);
 
     logic [15:0] mean_rounded;
     logic [15:0] rounded;

@@ -3,7 +3,8 @@
 module fsh_pool_chk
   import fsh_pkg::*;
 #(
-    parameter int LANES = POOL_LANES
+    parameter int LANES  = POOL_LANES,
+    parameter int GROUPS = (LANES + 7) / 8
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -243,6 +244,20 @@ module fsh_pool_chk
   assert property (!(capture_mean && in_weighted))
   else $error("fsh_pool_chk: mean multiply and weighted term in the same cycle");
 
+  // Operand select copies. They have no port, so they are read upward in the
+  // pooling unit this checker is bound into.
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_mean_copy
+    a_mean_copy :
+    assert property (fsh_pool.g_operand[lane].mean_q == fsh_pool.g_operand[0].mean_q)
+    else $error("fsh_pool_chk: mean select of lane %0d differs from lane 0", lane);
+  end
+
+  for (genvar group = 1; group < GROUPS; group++) begin : g_recip_copy
+    a_recip_copy :
+    assert property (fsh_pool.g_weight[group].recip_q == fsh_pool.g_weight[0].recip_q)
+    else $error("fsh_pool_chk: reciprocal of group %0d differs from group 0", group);
+  end
+
   // Cover points
 
   covergroup cg_pool_format_mode @(posedge clk iff (rst_n && in_enter));
@@ -346,7 +361,8 @@ module fsh_pool_chk
 endmodule
 
 bind fsh_pool fsh_pool_chk #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .GROUPS(GROUPS)
 ) u_fsh_pool_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -357,7 +373,7 @@ bind fsh_pool fsh_pool_chk #(
     .pool_spad_valid(pool_spad_valid),
     .spad_pool_ready(spad_pool_ready),
     .pool_spad_vec  (pool_spad_vec),
-    .capture_mean   (g_weight[0].mean_q),
+    .capture_mean   (g_operand[0].mean_q),
     .exit_valid     (piece_valid_q[LOOP_OUT]),
     .exit_write     (exit_write),
     .exit_ctl       (exit_ctl),

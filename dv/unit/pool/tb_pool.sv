@@ -1,7 +1,10 @@
 // Dequantizer and pooling unit testbench
 
-module tb_pool;
+module tb_pool
   import fsh_pkg::*;
+#(
+    parameter int LANES = POOL_LANES
+);
 
   localparam int WINDOW_MAX = 4;
   localparam int ROW_BITS = 8192;
@@ -61,7 +64,9 @@ module tb_pool;
 
   always #1 clk = ~clk;
 
-  fsh_deq u_deq (
+  fsh_deq #(
+      .LANES(LANES)
+  ) u_deq (
       .clk           (clk),
       .rst_n         (rst_n),
       .pool_pipe_en  (pool_pipe_en),
@@ -71,7 +76,9 @@ module tb_pool;
       .deq_pool_piece(deq_pool_piece)
   );
 
-  fsh_pool u_pool (
+  fsh_pool #(
+      .LANES(LANES)
+  ) u_pool (
       .clk            (clk),
       .rst_n          (rst_n),
       .deq_pool_valid (deq_pool_valid),
@@ -143,6 +150,15 @@ module tb_pool;
   int handover_early;
   int split_halves;
   int mean_neighbours;
+
+  // A reduced build keeps the bottom LANES / 2 lanes of each half of the chunk
+  function automatic logic [POOL_LANES-1:0] built_lanes();
+    for (int lane = 0; lane < POOL_LANES; lane++) begin
+      built_lanes[lane] = lane % (POOL_LANES / 2) < LANES / 2;
+    end
+  endfunction
+
+  localparam logic [POOL_LANES-1:0] BUILT = built_lanes();
 
   function automatic void error(string message);
     errors++;
@@ -592,8 +608,10 @@ module tb_pool;
     if (deq_pool_piece.ctl != ctl) begin
       error($sformatf("dequantizer control %h, expected %h", deq_pool_piece.ctl, ctl));
     end
+    // Lanes a reduced build leaves out must be zero
     for (int lane = 0; lane < POOL_LANES; lane++) begin
-      if (mask[lane] && deq_pool_piece.data[32*lane+:32] !== data[32*lane+:32]) begin
+      logic [31:0] expected = BUILT[lane] ? data[32*lane+:32] : '0;
+      if ((mask[lane] || !BUILT[lane]) && deq_pool_piece.data[32*lane+:32] !== expected) begin
         error($sformatf(
               "dequantizer sample %0d feature %0d fmt %0d chunk %0d lane %0d: %h, expected %h",
               ctl.meta.sample,
@@ -602,12 +620,12 @@ module tb_pool;
               ctl.chunk,
               lane,
               deq_pool_piece.data[32*lane+:32],
-              data[32*lane+:32]
+              expected
               ));
         break;
       end
     end
-    if (mask != '0) deq_checked++;
+    if ((mask & BUILT) != '0) deq_checked++;
   endfunction
 
   // Compare an accepted chunk with the reference
@@ -616,6 +634,7 @@ module tb_pool;
     int b;
     int index;
     int c = int'(pool_spad_vec.chunk);
+    logic [CHUNK_BITS-1:0] expected;
     if (!bag_of_key.exists(key)) begin
       error($sformatf(
             "chunk of unknown sample %0d feature %0d",
@@ -658,13 +677,18 @@ module tb_pool;
             chunk_err[index]
             ));
     end
-    if (pool_spad_vec.data !== chunk_data[index]) begin
+
+    // Keep the built lanes of the reference chunk and zero the rest
+    for (int lane = 0; lane < POOL_LANES; lane++) begin
+      expected[16*lane+:16] = BUILT[lane] ? chunk_data[index][16*lane+:16] : '0;
+    end
+    if (pool_spad_vec.data !== expected) begin
       int shown = 0;
       error($sformatf("%s: chunk %0d data differs", bag_name(b), c));
       for (int lane = 0; lane < POOL_LANES && shown < 4; lane++) begin
-        if (pool_spad_vec.data[16*lane+:16] !== chunk_data[index][16*lane+:16]) begin
+        if (pool_spad_vec.data[16*lane+:16] !== expected[16*lane+:16]) begin
           $display("  lane %0d: %h, expected %h", lane, pool_spad_vec.data[16*lane+:16],
-                   chunk_data[index][16*lane+:16]);
+                   expected[16*lane+:16]);
           shown++;
         end
       end
@@ -752,7 +776,7 @@ module tb_pool;
   initial begin
     string path;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "FAIL pool: no +vectors= file given");
-    $display("pool: reading %s", path);
+    $display("pool: %0d lanes built, reading %s", LANES, path);
     load(path);
     $display("pool: %0d bags, %0d rows, %0d chunks in %0d phases", bags.size(), row_poison.size(),
              chunk_data.size(), phase_names.size());

@@ -13,6 +13,10 @@ POOL_RTL   := rtl/fsh_pkg.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_f
 POOL_CHK   := dv/chk/fsh_deq_chk.sv dv/chk/fsh_pool_chk.sv
 POOL_TB    := $(POOL_DIR)/tb_pool.sv
 
+# The reduced lane build that layout uses, run on the first seed only
+POOL_REDUCED_LANES := 2
+POOL_REDUCED_SEEDS := 1
+
 .PHONY: test-pool
 test-pool:
 	@mkdir -p $(POOL_BUILD)
@@ -23,18 +27,24 @@ test-pool:
 	done
 	@echo "pool: building"
 	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_pool \
-	  -Mdir $(POOL_BUILD)/obj -o tb_pool $(POOL_RTL) $(POOL_CHK) $(POOL_TB) \
+	  -Mdir $(POOL_BUILD)/obj_full -o tb_pool $(POOL_RTL) $(POOL_CHK) $(POOL_TB) \
 	  > $(POOL_BUILD)/build.log 2>&1 || \
 	  { cat $(POOL_BUILD)/build.log; echo "FAIL pool: build"; exit 1; }
-	@for seed in $(POOL_SEEDS); do \
-	  echo "pool: running seed $$seed"; \
-	  { $(POOL_BUILD)/obj/tb_pool $(VLT_RUN) +verilator+seed+$$seed \
+	@echo "pool: building at LANES $(POOL_REDUCED_LANES)"
+	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_pool -GLANES=$(POOL_REDUCED_LANES) \
+	  -Mdir $(POOL_BUILD)/obj_reduced -o tb_pool $(POOL_RTL) $(POOL_CHK) $(POOL_TB) \
+	  > $(POOL_BUILD)/build_reduced.log 2>&1 || \
+	  { cat $(POOL_BUILD)/build_reduced.log; echo "FAIL pool: reduced build"; exit 1; }
+	@for run in $(addprefix full/,$(POOL_SEEDS)) $(addprefix reduced/,$(POOL_REDUCED_SEEDS)); do \
+	  build=$${run%/*}; seed=$${run#*/}; \
+	  echo "pool: running seed $$seed, $$build build"; \
+	  { $(POOL_BUILD)/obj_$$build/tb_pool $(VLT_RUN) +verilator+seed+$$seed \
 	      +vectors=$(POOL_BUILD)/vectors_$$seed.txt; \
-	    echo $$? > $(POOL_BUILD)/run_$$seed.rc; } 2>&1 | tee $(POOL_BUILD)/run_$$seed.log; \
-	  if [ "$$(cat $(POOL_BUILD)/run_$$seed.rc)" != 0 ] || \
-	     ! grep -q '^PASS pool' $(POOL_BUILD)/run_$$seed.log || \
-	     grep -q '^ERROR\|^%Error\|Assertion failed' $(POOL_BUILD)/run_$$seed.log; then \
-	    echo "FAIL pool: seed $$seed"; exit 1; \
+	    echo $$? > $(POOL_BUILD)/run_$${build}_$$seed.rc; } 2>&1 | tee $(POOL_BUILD)/run_$${build}_$$seed.log; \
+	  if [ "$$(cat $(POOL_BUILD)/run_$${build}_$$seed.rc)" != 0 ] || \
+	     ! grep -q '^PASS pool' $(POOL_BUILD)/run_$${build}_$$seed.log || \
+	     grep -q '^ERROR\|^%Error\|Assertion failed' $(POOL_BUILD)/run_$${build}_$$seed.log; then \
+	    echo "FAIL pool: seed $$seed, $$build build"; exit 1; \
 	  fi; \
 	done
 	@echo "PASS pool"
