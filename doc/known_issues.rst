@@ -147,18 +147,13 @@ Tests
      - The reorder buffer test covers it (237 such cycles).
    * - The carry into ``CYCLE_HI`` is tested by forcing the low counter
      - A real carry takes 2^32 cycles.
-   * - Two top-level register checks do not know about the mid-traffic reset
-     - ``check_stop_idle`` and ``check_cq_full`` in the top-level testbench
-       compare register reads without asking whether the run was cut off by
-       ``+reset_mid``. No case combines them with that reset today.
-   * - The copies of the pooling unit's operand select are not compared
-     - The checker of ``fsh_pool`` watches the first copy of the mean select
-       only. The copies have the same inputs by construction.
-   * - A reduced lane build of ``fsh_deq`` and ``fsh_pool`` has no test in
-       the suite
-     - ``LANES`` below 64 is used only for layout. A copy of the pooling
-       testbench that compares the built lanes passed at LANES 2 and 4 once,
-       outside the suite.
+   * - The mid-traffic reset never lands while the engine is held
+     - ``+reset_mid`` fires on an output write, so it cuts off the STOP and
+       full-queue checks only while the engine waits for IDLE or the queue
+       fills, never while the engine is stopped or the queue is full.
+   * - The two-lane build of the pooling testbench runs one seed
+     - It sees only lanes 0 and 32 of every chunk. The lanes between are
+       tested only at the default width.
 
 Mutants
 =======

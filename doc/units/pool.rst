@@ -175,10 +175,11 @@ BF16 and passes a hold line of the same depth as the multiplier.
 The multiplier operands are selected by flops that are loaded at the same
 enabled edge as the capture register, so the select adds no stage. Every
 lane holds its own copy of the mean select, which picks its first operand.
-Every group of eight lanes holds one more copy of the select and a copy of
-``r``, and takes either that ``r`` or the weight of the entering piece as the
-second operand. No copy drives more than eight multipliers, and the weight
-from the dequantizer drives one multiplexer a group.
+Every group of eight lanes holds a copy of ``r`` and, with the select copy of
+its first lane, takes either that ``r`` or the weight of the entering piece
+as the second operand. No copy drives more than eight multipliers, and the
+weight from the dequantizer drives one multiplexer a group. The pooling
+checker asserts that every copy of the select and of ``r`` equals the first.
 
 Output
 ------
@@ -262,7 +263,7 @@ Item                               Count
 Accumulator flops                  4 x 64 x 32
 Plain-term delay flops             ``FP_MUL_STAGES`` x 64 x 32
 Capture flops                      64 x 32
-Mean select copies                 64 + 8
+Mean select copies                 64
 Reciprocal copies                  8 x 32
 BF16 hold flops                    ``FP_MUL_STAGES`` x 64 x 16
 =================================  ========================================
@@ -281,7 +282,9 @@ admitted in the same cycle, so accumulators pass from bag to bag at the
 minimum spacing. Weighted-sum pieces skip the multiplier cycle of every
 finished mean chunk. ``spad_pool_ready`` follows random and bursty
 patterns. Every dequantized piece is compared lane by lane with the
-converted row, and every chunk with the reference.
+converted row, and every chunk with the reference. The testbench is also
+built at LANES 2 and run on the first seed, where the built lanes must
+match the reference and every other lane must be zero.
 
 The reference model computes, in NumPy float32, the dequantized values,
 the weighted terms, the sums in index-list order and the mean, rounds with

@@ -285,13 +285,13 @@ clean run took 1,012 s (17 minutes).
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 200-cycle latency, out-of-order return, 10% AR stalls (target 0.90) |
-| `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls |
+| `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
 | `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents |
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
 | `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
-| `test-top-directed` | the directed cases of the design review table and the interface corner cases, ECC injection, stray responses after reset and exact stamps, with the interaction latency checked on every sample |
+| `test-top-directed` | the directed cases of the design review table and the interface corner cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
 | `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails |
 
 The reference model (`dv/model/fsh_model.py`) is written from the interface
