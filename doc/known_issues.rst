@@ -138,10 +138,18 @@ Tests
      - The case ``ecc_inject`` holds back every other bag's rows for 2,000
        cycles so that the aimed vector is written first. The specification
        gives no upper bound on when a ready chunk is written.
-   * - Random jobs leave some features to directed cases
-     - ECC injection, stray responses, ring wrap, ``STOP`` and a full
-       completion queue are tested only by directed cases, and every build
-       has 64 IDs a port.
+   * - Random jobs of ``make test-top`` leave some features to directed cases
+     - ``make regress`` draws ring wrap, ``STOP``, a full completion queue,
+       stray responses and ECC flips into its random cases, but the three
+       seeds of ``test-top`` do not. Held write responses are tested only by
+       directed cases, and every tested build has 64 IDs a port.
+   * - Some random scenarios are kept apart
+     - Seeds that reset in mid-traffic carry no ``STOP``, full queue or
+       stray responses, because the testbench injects strays before the
+       reset and expects the reset to cut off a STOP or full-queue check.
+       ``STOP`` and ECC never share a seed, and a doorbell never spans an ECC
+       job, because the testbench arms a flip only on a doorbell that ends at
+       its job. ECC flips on table vectors use sum mode and features 1 to 3.
    * - No top-level case for INT8 rows at D = 16 completing on both ports in
        one cycle
      - The reorder buffer test covers it (237 such cycles).

@@ -216,9 +216,9 @@ class CaseBuilder:
             data[low:high] = self.rng.integers(0, 256, high - low, dtype=np.uint8).tobytes()
         return bytes(data)
 
-    @property
-    def wraps(self):
-        return self.ring_size <= len(self.job_specs)
+    def slot_shared(self, number):
+        """True when another job of the case takes the same ring slot."""
+        return number >= self.ring_size or number + self.ring_size < len(self.job_specs)
 
     def build_case(self):
         self.job_specs = [job for job in expand_jobs(self.case["jobs"])
@@ -397,8 +397,8 @@ class CaseBuilder:
         beat = item.get("beat")
         table = info["tables"][parse_int(item["table"]) - 1] if "table" in item else None
         if kind == "desc":
-            if self.wraps:
-                raise CaseError("a descriptor slot is reused when the ring wraps")
+            if self.slot_shared(info["number"]):
+                raise CaseError(f"the descriptor slot of job {info['number']} is reused when the ring wraps")
             return [info["desc_addr"]]
         if kind == "table_array":
             return beats_of(info["table_addr"] + (parse_int(item["table"]) - 1) * fm.TABLE_ENTRY_BYTES, 1)
@@ -714,18 +714,9 @@ def add_fault(rng, build, job, name):
     raise CaseError(f"unknown fault {name}")
 
 
-def random_job(rng, build, shape, budget, rejectable):
-    dim = pick_dim(rng, build)
-    features = pick_features(rng, build)
-    if shape is not None:
-        features, dim = shape
-    blocks = -(-features // build.array_n)
-    tiles = blocks * (blocks + 1) // 2
-    batch = int(rng.integers(1, 7)) if rng.random() < 0.85 else int(rng.integers(7, 17))
-    batch = max(1, min(batch, 12000 // (tiles * dim)))
-    mode = str(rng.choice(RANDOM_MODES))
+def job_options(rng, batch, dim, mode):
     kind = str(rng.choice(["normal", "edge", "int"], p=[0.45, 0.4, 0.15]))
-    job = {
+    return {
         "tag": int(rng.integers(0, 1 << 32)),
         "batch": batch,
         "dim": dim,
@@ -736,13 +727,27 @@ def random_job(rng, build, shape, budget, rejectable):
         "dense_bf16": bool(rng.random() < 0.5),
         "values": kind,
     }
+
+
+def random_job(rng, build, shape, budget, rejectable, cycles=12000, slot_shared=False):
+    dim = pick_dim(rng, build)
+    features = pick_features(rng, build)
+    if shape is not None:
+        features, dim = shape
+    blocks = -(-features // build.array_n)
+    tiles = blocks * (blocks + 1) // 2
+    batch = int(rng.integers(1, 7)) if rng.random() < 0.85 else int(rng.integers(7, 17))
+    batch = max(1, min(batch, cycles // (tiles * dim)))
+    mode = str(rng.choice(RANDOM_MODES))
+    job = job_options(rng, batch, dim, mode)
     job["flags"] = (fm.MODE_NAMES[mode] | (fm.FLAG_IDX64 if job["idx64"] else 0)
                     | (fm.FLAG_OUT_BF16 if job["out_bf16"] else 0) | (fm.FLAG_DENSE_FIRST if job["dense_first"] else 0)
                     | (fm.FLAG_DENSE_BF16 if job["dense_bf16"] else 0))
     job["tables"] = random_tables(rng, features, batch, dim, mode, budget)
 
-    # Faults, then a slow row now and then so bags finish out of order
-    names = list(FAULTS)
+    # Faults, then a slow row now and then so bags finish out of order. A read error on a
+    # descriptor slot that another job reuses would hit that job too
+    names = [name for name in FAULTS if not (slot_shared and name == "desc")]
     weights = np.array([FAULTS[n] for n in names], dtype=float)
     if rng.random() < FAULT_RATE:
         count = 1 if rng.random() < 0.7 else 2
@@ -762,7 +767,164 @@ def random_job(rng, build, shape, budget, rejectable):
     return job
 
 
-def random_case(seed, build, jobs, budget):
+# Scenarios a random case can carry besides its jobs, each drawn with its own chance
+SCENARIO_RATES = {"wrap": 0.3, "stop": 0.3, "cq_full": 0.06, "stray": 0.5, "ecc": 0.2,
+                  "doorbell_err": 0.1, "cycle": 0.15}
+CQ_FULL_JOBS = (17, 20)
+STOP_RING_MIN = 6
+STRAY_CYCLES = 1500
+STRAY_B_LATENCY = 200
+ECC_HOLD = 1000
+ECC_ROWS = 32
+
+
+def pick_scenarios(seed, jobs):
+    """What a random case does besides its jobs. It depends on the seed alone, so every build
+    runs the same scenarios."""
+    rng = np.random.default_rng(seed + 2000029)
+    drawn = {name: bool(rng.random() < rate) for name, rate in SCENARIO_RATES.items()}
+    plan = {"jobs": jobs, "ring_size": None, "stop": False, "cq_full": False, "ecc_job": None,
+            "stray": drawn["stray"], "checks": [name for name in ("doorbell_err", "cycle") if drawn[name]]}
+
+    # Seeds that reset carry no STOP or full-queue check, because the testbench then expects
+    # the reset to cut one of them off. They carry no stray responses either, because the
+    # testbench would inject them before the reset, which clears PROTO_ERR
+    if reset_seed(seed):
+        drawn["stop"] = drawn["cq_full"] = plan["stray"] = False
+
+    # A full completion queue needs every job in the ring before the first pop
+    if drawn["cq_full"]:
+        plan["cq_full"] = True
+        plan["jobs"] = int(rng.integers(CQ_FULL_JOBS[0], CQ_FULL_JOBS[1] + 1))
+        return plan
+    count = plan["jobs"]
+
+    # A ring of fewer slots than jobs is refilled as completions are popped
+    if drawn["wrap"] and count >= 2:
+        low = STOP_RING_MIN if drawn["stop"] and count >= STOP_RING_MIN else 2
+        plan["ring_size"] = int(rng.integers(low, count + 1))
+
+    # STOP is set at the first descriptor fetch and rings for one more job, which needs room
+    # in the ring and more jobs than can be in flight
+    ring = plan["ring_size"] or count + 1
+    plan["stop"] = drawn["stop"] and count >= STOP_RING_MIN and ring >= STOP_RING_MIN
+
+    # A flip goes into one job that the testbench submits alone to an idle engine. The extra
+    # job that STOP rings for would skip that
+    if drawn["ecc"] and not plan["stop"] and count >= 2:
+        plan["ecc_job"] = int(rng.integers(1, count))
+    return plan
+
+
+def random_job_count(seed, jobs, scenarios=False):
+    return pick_scenarios(seed, jobs)["jobs"] if scenarios else jobs
+
+
+def random_ecc_job(rng, build, hold):
+    """One sample whose bags all have rows, so every vector but the flipped one can be held back.
+    The flip takes the dense vector, or in sum mode a table vector among the first four bags
+    whose bags up to it fit in the four accumulators, so that it enters the release window
+    ahead of the held bags."""
+    features = int(rng.integers(2, min(build.f_max, 32) + 1))
+    if rng.random() < 0.5:
+        feature = int(rng.integers(1, min(features, 4)))
+        dim = 16 * int(rng.integers(1, min(4 // (feature + 1) * 4, build.d_max // 16) + 1))
+        mode = "sum"
+    else:
+        feature = 0
+        dim = pick_dim(rng, build)
+        mode = str(rng.choice(RANDOM_MODES))
+    job = job_options(rng, 1, dim, mode)
+    longest = max(1, ECC_ROWS // (features - 1))
+    job["tables"] = []
+    for _ in range(features - 1):
+        fmt = str(rng.choice(RANDOM_FORMATS))
+        rows = int(rng.integers(1, 17))
+        job["tables"].append({"format": fmt, "rows": rows,
+                              "bags": [[int(i) for i in rng.integers(0, rows, int(rng.integers(1, longest + 1)))]]})
+    bits = sorted(int(b) for b in rng.choice(72, 1 if rng.random() < 0.5 else 2, replace=False))
+    job["ecc"] = {"feature": feature, "bits": bits, "hold": hold}
+    return job
+
+
+def job_rejects(job):
+    return ("desc" in job or any(item["kind"] in ("desc", "table_array") for item in job.get("errors", []))
+            or any(set(t.get("entry", {})) - {"weight_addr"} for t in job["tables"]))
+
+
+def traffic_cycles(build, jobs, b_latency):
+    """Lower bounds of the cycles with a row burst open and with a write open, from the jobs
+    that are not rejected. A row beat takes a cycle of its open burst, and the row of every
+    sample waits at least b_latency for its response, with samples a tile sequence apart."""
+    rows = 0
+    written = 0
+    n = build.array_n
+    for job in jobs:
+        if job_rejects(job):
+            continue
+        dim = job["dim"]
+        rows += job["batch"] * (-(-dim * (2 if job["dense_bf16"] else 4) // fm.BEAT_BYTES))
+        for tspec in job["tables"]:
+            rows += sum(len(bag) for bag in tspec["bags"]) * row_beats(tspec["format"], dim)
+        features = len(job["tables"]) + 1
+        blocks = -(-features // n)
+        tiles = blocks * (blocks + 1) // 2 - (1 if features % n == 1 else 0)
+        written += job["batch"] * min(b_latency, tiles * dim)
+    return rows, written
+
+
+def add_scenarios(case, plan, seed, build):
+    rng = np.random.default_rng(seed + 3000017)
+    count = len(case["jobs"])
+    checks = list(plan["checks"])
+    if plan["ring_size"] is not None:
+        case["ring_size"] = plan["ring_size"]
+    if plan["stop"]:
+        checks.append("stop_idle")
+    if plan["cq_full"]:
+        checks.append("cq_full")
+    if checks:
+        case["checks"] = checks
+
+    # The ring is rung up to the flipped job and again just after it
+    k = plan["ecc_job"]
+    if k is not None:
+        cuts = set(doorbell_counts({}, seed, count)) | {k, k + 1}
+        case["doorbells"] = sorted(c for c in cuts if 1 <= c <= count)
+
+    # Stray responses are injected while bursts are open, five per thousand such cycles, so
+    # each one asked for needs 1,500 of them. Slow write responses keep writes open for the
+    # stray B responses
+    if plan["stray"]:
+        b_low = int(rng.integers(STRAY_B_LATENCY, 2 * STRAY_B_LATENCY))
+        rows, written = traffic_cycles(build, case["jobs"], b_low)
+        r_most = min(4, int(rows // STRAY_CYCLES))
+        b_most = min(2, int(written // STRAY_CYCLES)) if rng.random() < 0.6 else 0
+        if b_most:
+            case["timing"]["b_latency"] = [b_low, b_low + int(rng.integers(0, 200))]
+        stray = {"r": int(rng.integers(1, r_most + 1)) if r_most else 0,
+                 "b": int(rng.integers(1, b_most + 1)) if b_most else 0}
+        if stray["r"] or stray["b"]:
+            case["stray"] = stray
+
+
+def scenario_summary(case):
+    count = len(case["jobs"])
+    parts = [f"{count} jobs"]
+    if "ring_size" in case:
+        parts.append(f"ring of {case['ring_size']}")
+    parts += [name for name in case.get("checks", [])]
+    if "stray" in case:
+        parts.append(f"{case['stray']['r']} stray R and {case['stray']['b']} stray B")
+    for k, job in enumerate(case["jobs"]):
+        if "ecc" in job:
+            parts.append(f"ECC bits {job['ecc']['bits']} on job {k} feature {job['ecc']['feature']}")
+    if case.get("reset_mid"):
+        parts.append("reset in mid-traffic")
+    return ", ".join(parts)
+
+
+def random_case(seed, build, jobs, budget, scenarios=False):
     rng = np.random.default_rng(seed + 1000003)
     case = {"description": f"random jobs from seed {seed}", "jobs": []}
     case["base"] = int(rng.choice(RANDOM_BASES))
@@ -779,17 +941,34 @@ def random_case(seed, build, jobs, budget):
     }
     if reset_seed(seed):
         case["reset_mid"] = True
-    job_budget = budget // jobs
+
+    # More jobs share the same row and interaction budget. A case that fills the completion
+    # queue takes half of it, to make up for the fixed cost of every job, and so does a ring
+    # that holds no more than two waiting jobs, because its jobs barely overlap
+    plan = pick_scenarios(seed, jobs) if scenarios else None
+    count = plan["jobs"] if plan else jobs
+    ring = (plan["ring_size"] if plan else None) or count + 1
+    share = count * (2 if plan and (plan["cq_full"] or ring <= 3) else 1)
+    job_budget = budget // share
+    cycles = 12000 * jobs // share
 
     # The first job of each seed takes one of the edge shapes in turn. It is never rejected on a
-    # seed that resets, because the reset waits for half of the output to be written
+    # seed that resets, because the reset waits for half of the output to be written, nor when
+    # STOP is set, because STOP must find it in flight
     n = build.array_n
     edges = [(build.f_max, build.d_max), (2, build.d_max), (n + 1, 16), (build.f_max, 16),
              (min(2 * n + 1, build.f_max), 64), (n, build.d_max), (2, 16), (min(2 * n, build.f_max), 32)]
-    for number in range(jobs):
+    for number in range(count):
+        if plan and number == plan["ecc_job"]:
+            hold = ECC_HOLD + 8 * case["timing"]["rd_latency"][1]
+            case["jobs"].append(random_ecc_job(rng, build, hold))
+            continue
         shape = edges[(seed - 1) % len(edges)] if number == 0 else None
-        rejectable = number != 0 or not reset_seed(seed)
-        case["jobs"].append(random_job(rng, build, shape, job_budget, rejectable))
+        rejectable = number != 0 or not (reset_seed(seed) or (plan and plan["stop"]))
+        shared = number >= ring or number + ring < count
+        case["jobs"].append(random_job(rng, build, shape, job_budget, rejectable, cycles, shared))
+    if plan:
+        add_scenarios(case, plan, seed, build)
     return case
 
 
@@ -1022,9 +1201,15 @@ def main():
     parser.add_argument("--random", type=int, metavar="SEED", help="random jobs from a seed")
     parser.add_argument("--jobs", type=int, default=6, help="jobs in a random case")
     parser.add_argument("--budget-beats", type=int, default=12000, help="row beats gathered in a random case")
+    parser.add_argument("--scenarios", action="store_true",
+                        help="let a random case also wrap the ring, set STOP, fill the completion queue, "
+                             "inject stray responses and flip scratchpad bits")
     parser.add_argument("--build", choices=sorted(fm.BUILDS), default="default")
+    # Take build overrides from FSH_GEN_IDS_PER_PORT and the like, so that the make targets that call the
+    # generator can run a build whose parameters differ from the named one
     for name in ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max"):
-        parser.add_argument("--" + name.replace("_", "-"), dest=name, type=int)
+        parser.add_argument("--" + name.replace("_", "-"), dest=name, type=int,
+                            default=os.environ.get("FSH_GEN_" + name.upper()))
     parser.add_argument("--seed", type=int, help="seed for the values of a directed case")
     parser.add_argument("--out", required=True, help="build folder of the case")
     args = parser.parse_args()
@@ -1040,7 +1225,7 @@ def main():
             sys.exit(1)
     elif args.random is not None:
         seed = args.random
-        case = random_case(seed, build, args.jobs, args.budget_beats)
+        case = random_case(seed, build, args.jobs, args.budget_beats, args.scenarios)
     else:
         parser.error("give --case or --random")
 
@@ -1048,6 +1233,8 @@ def main():
     with open(os.path.join(args.out, "case.json"), "w") as f:
         json.dump(case, f, indent=1)
     print(f"gen: {case.get('description', args.case)}, build {build}")
+    if args.random is not None and args.scenarios:
+        print(f"gen: scenarios: {scenario_summary(case)}")
     try:
         with np.errstate(over="ignore", invalid="ignore"):
             builder, results = generate(case, build, seed, args.out, args.build)

@@ -146,8 +146,10 @@ def execute(args, run):
 def execute_case(args, run, case_dir):
     # Generate
     if run.kind == "random":
-        run.jobs = args.case_jobs
+        run.jobs = fsh_gen.random_job_count(run.seed, args.case_jobs, not args.plain)
         source = ["--random", str(run.seed), "--jobs", str(args.case_jobs), "--budget-beats", str(args.budget)]
+        if not args.plain:
+            source.append("--scenarios")
     else:
         run.jobs = directed_jobs(run.name, run.build)
         source = ["--case", os.path.join(CASES, run.name + ".json")]
@@ -217,6 +219,12 @@ def coverage(args, runs, build):
         except (OSError, ValueError, IndexError):
             continue
         count("reset in mid-traffic", bool(case.get("reset_mid")))
+        count("ring wraps", int(case.get("ring_size", len(case["jobs"]) + 1) <= len(case["jobs"])))
+        count("slots reused", int(case.get("ring_size", len(case["jobs"]) + 1) < len(case["jobs"])))
+        for name in case.get("checks", []):
+            count(f"check {name}")
+        count("stray R beats", case.get("stray", {}).get("r", 0))
+        count("stray B responses", case.get("stray", {}).get("b", 0))
         for job in case["jobs"]:
             features = len(job["tables"]) + 1
             count(f"mode {job['mode']}")
@@ -243,6 +251,10 @@ def coverage(args, runs, build):
             for item in job.get("errors", []):
                 count(f"{item.get('resp', 'slverr')} on {item['kind']}")
             count("delayed rows", len(job.get("delays", [])))
+            if "ecc" in job:
+                flips = "double" if len(job["ecc"]["bits"]) == 2 else "single"
+                where = "dense" if job["ecc"]["feature"] == 0 else "table"
+                count(f"ECC {flips} flips on a {where} vector")
     return counts
 
 
@@ -265,6 +277,9 @@ def main():
     parser.add_argument("--case", action="append", default=[], metavar="BUILD/NAME", help="directed case on a build")
     parser.add_argument("--case-jobs", type=int, default=6, help="jobs in a random case")
     parser.add_argument("--budget", type=int, default=12000, help="row beats gathered in a random case")
+    parser.add_argument("--plain", action="store_true",
+                        help="random cases of jobs only, without ring wrap, STOP, a full completion queue, "
+                             "stray responses or ECC injection")
     parser.add_argument("--parallel", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds one simulation may take")
     parser.add_argument("--python", default=sys.executable)

@@ -1,5 +1,6 @@
 # Regression of seeded random jobs and the directed cases on every tested build, scored job by job.
-# It is not one of the test groups, and test-top runs its first three seeds
+# It is not one of the test groups. test-top runs its first three seeds without the
+# scenarios (ring wrap, STOP, full queue, strays, ECC) that the regression adds
 
 REGRESS_BUILD   := $(BUILD)/regress
 REGRESS_BUILDS  ?= $(TOP_BUILDS)

@@ -272,7 +272,7 @@ clean run took 1,012 s (17 minutes).
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs; the release order at F = 2). `doc/formal.rst` gives the harnesses, sizes and tasks. |
 | `make mutants` | The 30 one-line faults of `dv/mutants/table.tsv`, each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
-| `make regress` | Seeded random jobs and every directed case on all three builds, scored job by job; prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
+| `make regress` | Seeded random jobs and every directed case on all three builds, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits; prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
 | `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI, not complete. |
 
