@@ -234,6 +234,3 @@ Performance and design weaknesses
      - The reorder buffer counts up to seven per ID. The requesters stay
        below that (a table array needs at most five), and a checker
        assertion fires above it.
-   * - ``rob_piece_t`` repeats the fields of the piece control
-     - ``fsh_rob`` copies them field by field into the release token
-       instead of nesting ``pctl_t``.

@@ -392,21 +392,8 @@ package fsh_pkg;
 
   // Selected piece before its data are read
   typedef struct packed {
-    smeta_t                meta;
-    logic [FEAT_W-1:0]     feature;
-    fmt_e                  fmt;
-    mode_e                 mode;
-    logic [31:0]           recip;
-    logic                  empty;
-    logic                  poison;
-    err_e                  err;
-    logic                  first_row;
-    logic                  last_row;
-    logic [CHUNK_W-1:0]    chunk;
-    logic                  half;
+    pctl_t                 ctl;
     logic                  last_piece;
-    logic [ACC_W-1:0]      acc;
-    logic [31:0]           weight;
     logic [REL_GRAN_W-1:0] gran;
   } rob_piece_t;
 

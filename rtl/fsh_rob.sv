@@ -256,22 +256,7 @@ module fsh_rob
     end
     sb = s1_sb_q ? sb_rd_data[s1_port_q] : '0;
     s2_piece_d = '{
-        ctl: '{
-            meta: s1_piece_q.meta,
-            feature: s1_piece_q.feature,
-            fmt: s1_piece_q.fmt,
-            mode: s1_piece_q.mode,
-            recip: s1_piece_q.recip,
-            empty: s1_piece_q.empty,
-            poison: s1_piece_q.poison,
-            err: s1_piece_q.err,
-            first_row: s1_piece_q.first_row,
-            last_row: s1_piece_q.last_row,
-            chunk: s1_piece_q.chunk,
-            half: s1_piece_q.half,
-            acc: s1_piece_q.acc,
-            weight: s1_piece_q.weight
-        },
+        ctl: s1_piece_q.ctl,
         last_piece: s1_piece_q.last_piece,
         scale: sb[31:0],
         bias: sb[63:32],

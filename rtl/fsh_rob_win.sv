@@ -416,31 +416,33 @@ module fsh_rob_win
     bad = rel_empty || head_bad[rel_slot] || rel_bag.poison;
 
     sel_piece = '{
-        meta: rel_bag.meta,
-        feature: rel_bag.feature,
-        fmt: rel_bag.fmt,
-        mode: rel_bag.mode,
-        recip: rel_bag.recip,
-        empty: rel_empty,
-        poison: rel_bag.poison,
-        err: rel_bag.err,
-        first_row: 1'b1,
-        last_row: 1'b1,
-        chunk: head_chunk[rel_slot],
-        half: head_half[rel_slot],
+        ctl: '{
+            meta: rel_bag.meta,
+            feature: rel_bag.feature,
+            fmt: rel_bag.fmt,
+            mode: rel_bag.mode,
+            recip: rel_bag.recip,
+            empty: rel_empty,
+            poison: rel_bag.poison,
+            err: rel_bag.err,
+            first_row: 1'b1,
+            last_row: 1'b1,
+            chunk: head_chunk[rel_slot],
+            half: head_half[rel_slot],
+            acc: '0,
+            weight: '0
+        },
         last_piece: head_last_piece[rel_slot],
-        acc: '0,
-        weight: '0,
         gran: '0
     };
     if (!rel_empty) begin
-      sel_piece.poison = rel_bag.poison || head_bad[rel_slot];
-      sel_piece.err =
+      sel_piece.ctl.poison = rel_bag.poison || head_bad[rel_slot];
+      sel_piece.ctl.err =
           err_merge(err_merge(rel_bag.err, rel_row.info.err), rel_row.rd_err ? ERR_RD : ERR_NONE);
-      sel_piece.first_row = rel_row.first;
-      sel_piece.last_row = rel_row.last;
-      sel_piece.acc = head_acc[rel_slot];
-      sel_piece.weight = rel_row.info.weight;
+      sel_piece.ctl.first_row = rel_row.first;
+      sel_piece.ctl.last_row = rel_row.last;
+      sel_piece.ctl.acc = head_acc[rel_slot];
+      sel_piece.ctl.weight = rel_row.info.weight;
       sel_piece.gran = head_gran_off[rel_slot][REL_GRAN_W-1:0];
     end
 

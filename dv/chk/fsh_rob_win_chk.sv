@@ -155,7 +155,7 @@ bind fsh_rob_win fsh_rob_win_chk u_fsh_rob_win_chk (
     .adm_mult_ok    (adm_mult_ok),
     .mean_drain     (mean_drain_q != '0),
     .head_held      (head_held),
-    .sel_fmt        (sel_piece.fmt),
-    .sel_dim        (sel_piece.meta.dim),
+    .sel_fmt        (sel_piece.ctl.fmt),
+    .sel_dim        (sel_piece.ctl.meta.dim),
     .sel_reads      (sel_rd.reads)
 );

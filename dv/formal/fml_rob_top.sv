@@ -400,10 +400,10 @@ module fml_rob_top
   logic s2_bag_end;
 
   always_comb begin
-    s1_num = bag_num(u_rob.s1_piece_q.meta.sample, u_rob.s1_piece_q.feature);
+    s1_num = bag_num(u_rob.s1_piece_q.ctl.meta.sample, u_rob.s1_piece_q.ctl.feature);
     s2_num = bag_num(u_rob.s2_piece_q.ctl.meta.sample, u_rob.s2_piece_q.ctl.feature);
     s1_bag_end = u_rob.s1_valid_q && u_rob.s1_piece_q.last_piece &&
-        (u_rob.s1_piece_q.empty || u_rob.s1_piece_q.last_row);
+        (u_rob.s1_piece_q.ctl.empty || u_rob.s1_piece_q.ctl.last_row);
     s2_bag_end = u_rob.s2_valid_q && u_rob.s2_piece_q.last_piece &&
         (u_rob.s2_piece_q.ctl.empty || u_rob.s2_piece_q.ctl.last_row);
   end
@@ -664,17 +664,18 @@ module fml_rob_top
         automatic logic valid = stage == 1 ? u_rob.s1_valid_q : u_rob.s2_valid_q;
         automatic num_t num = stage == 1 ? s1_num : s2_num;
         automatic logic bag_end = stage == 1 ? s1_bag_end : s2_bag_end;
-        automatic logic [FEAT_W-1:0] feature = stage == 1 ? u_rob.s1_piece_q.feature :
+        automatic logic [FEAT_W-1:0] feature = stage == 1 ? u_rob.s1_piece_q.ctl.feature :
             u_rob.s2_piece_q.ctl.feature;
-        automatic fmt_e fmt = stage == 1 ? u_rob.s1_piece_q.fmt : u_rob.s2_piece_q.ctl.fmt;
-        automatic logic empty = stage == 1 ? u_rob.s1_piece_q.empty : u_rob.s2_piece_q.ctl.empty;
-        automatic logic first_row = stage == 1 ? u_rob.s1_piece_q.first_row :
+        automatic fmt_e fmt = stage == 1 ? u_rob.s1_piece_q.ctl.fmt : u_rob.s2_piece_q.ctl.fmt;
+        automatic logic empty = stage == 1 ? u_rob.s1_piece_q.ctl.empty :
+            u_rob.s2_piece_q.ctl.empty;
+        automatic logic first_row = stage == 1 ? u_rob.s1_piece_q.ctl.first_row :
             u_rob.s2_piece_q.ctl.first_row;
-        automatic logic last_row = stage == 1 ? u_rob.s1_piece_q.last_row :
+        automatic logic last_row = stage == 1 ? u_rob.s1_piece_q.ctl.last_row :
             u_rob.s2_piece_q.ctl.last_row;
         automatic logic last_piece = stage == 1 ? u_rob.s1_piece_q.last_piece :
             u_rob.s2_piece_q.last_piece;
-        automatic logic [31:0] weight = stage == 1 ? u_rob.s1_piece_q.weight :
+        automatic logic [31:0] weight = stage == 1 ? u_rob.s1_piece_q.ctl.weight :
             u_rob.s2_piece_q.ctl.weight;
         automatic count_t ahead = stage == 1 ? count_t'(u_rob.s2_valid_q && s2_num == s1_num) : '0;
         automatic count_t owners = '0;
