@@ -85,6 +85,7 @@ module fsh_rob_rport
   logic r1_row_hit;
   logic r1_ctl_hit;
   logic r1_sb;
+  logic [2:0] r1_sb_word;
   logic [ROB_ENTRY_W-1:0] r1_entry;
   logic [ROB_BEAT_W-1:0] r1_beat;
 
@@ -97,12 +98,14 @@ module fsh_rob_rport
     r1_entry   = '0;
     r1_beat    = '0;
     r1_sb      = 1'b0;
+    r1_sb_word = '0;
     for (int i = 0; i < IDS_PER_PORT; i++) begin
       if (r1_row_id == RD_ID_W'(i)) begin
         r1_row_hit = r1_valid_q && !r1_ctl && id_live_q[i];
         r1_entry   = id_entry_q[i];
         r1_beat    = id_beat_q[i];
         r1_sb      = id_sb_en_q[i] && (id_sb_count_q[i] == '0);
+        r1_sb_word = id_sb_word_q[i];
       end
     end
   end
@@ -256,7 +259,7 @@ module fsh_rob_rport
       r2_err_q     <= r1_err_q;
       r2_last_q    <= r1_last_q;
       r2_sb_q      <= r1_sb;
-      r2_sb_word_q <= id_sb_word_q[r1_row_id];
+      r2_sb_word_q <= r1_sb_word;
     end
   end
 

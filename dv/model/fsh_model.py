@@ -76,7 +76,7 @@ LATENCY_K = {16: 42, 8: 34, 2: 28}
 BUILDS = {
     "default": Build(),
     "small": Build(num_rd_ports=1, ids_per_port=64, array_n=8, d_max=64, f_max=16),
-    "mid": Build(num_rd_ports=2, ids_per_port=64, array_n=8, d_max=128, f_max=40),
+    "mid": Build(num_rd_ports=2, ids_per_port=16, array_n=8, d_max=128, f_max=40),
 }
 
 

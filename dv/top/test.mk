@@ -17,7 +17,7 @@ TOP_TB         := $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR
                   $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
-TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GD_MAX=128 -GF_MAX=40
+TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40
 
 # The latency monitor reads documented inter-unit nets of fsh_top; TOP_IA_LATENCY=0 leaves it out.
 # The gather measurement reads the pooling unit's input, so every build carries those nets too.

@@ -32,9 +32,9 @@ the reference model bit for bit:
 
 | Build | Parameters | Role |
 |---|---|---|
-| default | 2 read ports, 16 by 16 array, D_MAX 256, F_MAX 64 | shipped |
-| small | 1 read port, 8 by 8 array, D_MAX 64, F_MAX 16 | shipped |
-| mid | 2 read ports, 8 by 8 array, D_MAX 128, F_MAX 40 | tested only |
+| default | 2 read ports, 64 IDs a port, 16 by 16 array, D_MAX 256, F_MAX 64 | shipped |
+| small | 1 read port, 64 IDs a port, 8 by 8 array, D_MAX 64, F_MAX 16 | shipped |
+| mid | 2 read ports, 16 IDs a port, 8 by 8 array, D_MAX 128, F_MAX 40 | tested only |
 
 The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 (`fakeram7_256x32` and `fakeregfile_128x64`) when `FSH_ASAP7_MACROS` is
