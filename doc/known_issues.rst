@@ -142,7 +142,13 @@ Tests
      - ``make regress`` draws ring wrap, ``STOP``, a full completion queue,
        stray responses and ECC flips into its random cases, but the three
        seeds of ``test-top`` do not. Held write responses are tested only by
-       directed cases, and every tested build has 64 IDs a port.
+       directed cases.
+   * - Two ID counts are tested in the suite
+     - The default and small builds have 64 IDs a port and the mid build 16.
+       The small build at 4, 8 and 16 IDs and the default build at 4 were
+       run once outside the suite (``make regress`` with the build
+       parameters overridden, seeds 1 to 60 and 1 to 12), and every job was
+       bit-exact.
    * - Some random scenarios are kept apart
      - Seeds that reset in mid-traffic carry no ``STOP``, full queue or
        stray responses, because the testbench injects strays before the
