@@ -56,12 +56,6 @@ Timing and sign-off
        ``flat`` at 18.5 ps of fast-corner hold, on inputs of the RAM macros,
        because the detailed route takes back up to 11.5 ps. A larger run can
        lose more.
-   * - Four runs were laid out before the hold margin was added
-     - ``fp32_add``, ``fp32_mul``, ``idx_bag`` and ``issue`` were laid out with
-       a hold repair margin of 0 ps and passed. They have not been run again
-       with the 20 ps margin that ``syn/config.mk`` now sets. The ``fp32_mul``
-       layout also predates ``fsh_fp32_mul_core``, which holds the same logic
-       (checked with eqy outside the repository).
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,324

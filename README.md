@@ -151,18 +151,17 @@ Each row was measured with `make pnr-run-<run>` on a shared 8-core machine,
 with two to six threads and up to four runs at a time. Cells and area are
 counted in the final layout without fillers and tap cells, and the area
 includes the macros. Slack is the worst over all path groups, including the
-reset recovery and removal checks. For the first seven rows the time is the
-wall time of the make target (`idx_bag`: from the start and end of its run).
-The later runs were resumed after interruptions, so their time is the sum of
-the flow steps' elapsed times that `make pnr-check` reports.
+reset recovery and removal checks. The time is the sum of the flow steps'
+elapsed times that `make pnr-check` reports, which leaves out the waits of
+runs that were resumed after interruptions.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 39 |
-| `fp32_mul` | `fsh_fp32_mul` | none | 4,697 | 0 | 570.8 | 489.8 | 101.4 | 1309.6 | 50.3 | 0 | 0 | 43 |
-| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 27 |
+| `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 |
+| `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 |
+| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 |
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,316 | 4 | 1543.4 | 1395.0 | 40.6 | 1721.3 | 12.4 | 0 | 0 | 22 from clock tree synthesis |
-| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 65 |
+| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 |
 | `idx_row` | `fsh_idx_row` | none | 10,737 | 2 | 2078.4 | 804.7 | 44.1 | 1273.3 | 8.5 | 0 | 0 | 61 |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,920 | 6 | 3526.3 | 370.2 | 60.5 | 974.4 | 14.2 | 0 | 0 | 87 |
 | `idx_walk` | `fsh_idx_walk` | none | 18,308 | 4 | 3445.1 | 339.6 | 49.5 | 938.0 | 24.0 | 0 | 0 | 66 |
@@ -175,15 +174,14 @@ the flow steps' elapsed times that `make pnr-check` reports.
 | `pool` | `fsh_pool` | LANES 2 | 22,324 | 0 | 2937.2 | 266.5 | 56.5 | 1200.5 | 36.4 | 0 | 0 | 46 |
 | `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 |
 
-The `fp32_add`, `fp32_mul`, `idx_bag` and `issue` runs were made before the
-hold margin was added, with a margin of 0 ps, and passed. The first
+The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
+hold margin as without it, because their hold slack exceeds the margin
+before any repair. The first
 `rob_bagq` run, with a margin of 0 ps, failed hold at the fast corner by
 5.1 ps on 43 inputs of the register-file macros (write data from the
 `fsh_ram_1r1w` wrapper's `wr_data_s1` register). It was then taken again
 from clock tree synthesis with the 20 ps margin, and the row shows that run.
-The `fp32_mul` row predates the move of the shared decode and rounding stages
-into `fsh_fp32_mul_core`, which was checked equivalent with eqy outside the
-repository. Runs up to `idx_off` repaired hold at clock tree synthesis with
+Runs up to `idx_off` repaired hold at clock tree synthesis with
 the stock step. The first `flat` run stopped there with the stock 20% buffer
 cap, and the `flat` and `idx_off` routes were each taken again after the
 machine ran out of memory with several routes at once. The last `flat` route
