@@ -787,10 +787,9 @@ def pick_scenarios(seed, jobs):
             "stray": drawn["stray"], "checks": [name for name in ("doorbell_err", "cycle") if drawn[name]]}
 
     # Seeds that reset carry no STOP or full-queue check, because the testbench then expects
-    # the reset to cut one of them off. They carry no stray responses either, because the
-    # testbench would inject them before the reset, which clears PROTO_ERR
+    # the reset to cut one of them off
     if reset_seed(seed):
-        drawn["stop"] = drawn["cq_full"] = plan["stray"] = False
+        drawn["stop"] = drawn["cq_full"] = False
 
     # A full completion queue needs every job in the ring before the first pop
     if drawn["cq_full"]:
@@ -809,9 +808,8 @@ def pick_scenarios(seed, jobs):
     ring = plan["ring_size"] or count + 1
     plan["stop"] = drawn["stop"] and count >= STOP_RING_MIN and ring >= STOP_RING_MIN
 
-    # A flip goes into one job that the testbench submits alone to an idle engine. The extra
-    # job that STOP rings for would skip that
-    if drawn["ecc"] and not plan["stop"] and count >= 2:
+    # A flip goes into one job that the testbench submits alone to an idle engine
+    if drawn["ecc"] and count >= 2:
         plan["ecc_job"] = int(rng.integers(1, count))
     return plan
 
@@ -886,15 +884,9 @@ def add_scenarios(case, plan, seed, build):
     if checks:
         case["checks"] = checks
 
-    # The ring is rung up to the flipped job and again just after it
-    k = plan["ecc_job"]
-    if k is not None:
-        cuts = set(doorbell_counts({}, seed, count)) | {k, k + 1}
-        case["doorbells"] = sorted(c for c in cuts if 1 <= c <= count)
-
-    # Stray responses are injected while bursts are open, five per thousand such cycles, so
-    # each one asked for needs 1,500 of them. Slow write responses keep writes open for the
-    # stray B responses
+    # Each stray response goes out within 400 cycles of open bursts after the one before. Each
+    # one asked for is given 1,500 such cycles, which leaves room for jobs cut short by errors.
+    # Slow write responses keep writes open for the stray B responses
     if plan["stray"]:
         b_low = int(rng.integers(STRAY_B_LATENCY, 2 * STRAY_B_LATENCY))
         rows, written = traffic_cycles(build, case["jobs"], b_low)

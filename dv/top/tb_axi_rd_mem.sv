@@ -22,8 +22,8 @@ module tb_axi_rd_mem
     output logic                  rlast
 );
 
-  // Chance per cycle of a stray beat while some are still to be injected
-  localparam int STRAY_PERMILLE = 5;
+  // Longest wait for an owed stray beat, in cycles with a burst open on the port
+  localparam int STRAY_GAP = 400;
 
   typedef struct {
     int unsigned serial;
@@ -43,6 +43,8 @@ module tb_axi_rd_mem
   longint beats_returned;
   int unsigned outstanding;
   int unsigned strays_sent;
+  bit stray_drawn;
+  int unsigned stray_wait;
 
   // Control reads wait for their requester from the first cycle of ARVALID
   bit ar_waiting;
@@ -77,15 +79,23 @@ module tb_axi_rd_mem
     return choices[$urandom_range(choices.size()-1)];
   endfunction
 
-  // An ID with no burst open, row IDs and control IDs in turn on port 0
-  function automatic bit [6:0] stray_id();
-    bit [6:0] id;
-    for (int attempt = 0; attempt < 1000; attempt++) begin
-      if (PORT == 0 && strays_sent % 2 == 1) id = {1'b1, 6'($urandom)};
-      else id = {1'b0, 6'($urandom_range(IDS_PER_PORT - 1))};
-      if (!id_open(id)) return id;
-    end
-    return 7'h7f;
+  // Free IDs of one kind, row IDs below IDS_PER_PORT or control IDs
+  function automatic void free_ids(bit control, ref bit [6:0] ids[$]);
+    ids.delete();
+    for (int k = 0; k < (control ? 64 : IDS_PER_PORT); k++)
+      if (!id_open({control, 6'(k)})) ids.push_back({control, 6'(k)});
+  endfunction
+
+  // An ID with no burst open, row IDs and control IDs in turn on port 0, or -1 when every one is
+  // open. Control IDs are used on port 0 only, where control reads go
+  function automatic int stray_id();
+    bit [6:0] ids[$];
+    bit control;
+    control = PORT == 0 && strays_sent % 2 == 1;
+    free_ids(control, ids);
+    if (ids.size() == 0 && PORT == 0) free_ids(!control, ids);
+    if (ids.size() == 0) return -1;
+    return int'(ids[$urandom_range(ids.size() - 1)]);
   endfunction
 
   // Record the request cycle of control reads and the issue cycle of row bursts
@@ -125,6 +135,7 @@ module tb_axi_rd_mem
       rd_outstanding[PORT] = 0;
       current_valid = 1'b0;
       current_stray = 1'b0;
+      stray_drawn = 1'b0;
       ar_waiting = 1'b0;
       arready <= 1'b0;
       rvalid  <= 1'b0;
@@ -134,6 +145,9 @@ module tb_axi_rd_mem
       rdata   <= '0;
     end else begin
       bit stray_now;
+      bit stray_owed;
+      bit last_beat;
+      int id;
       cycle++;
 
       // Retire the beat taken this edge
@@ -174,20 +188,43 @@ module tb_axi_rd_mem
       outstanding = bursts.size();
       rd_outstanding[PORT] = outstanding;
 
+      // Draw the wait of the next owed stray beat and count it down while a burst is open
+      stray_owed = stray_enable && stray_r_done < stray_r_wanted;
+      if (!stray_owed) begin
+        stray_drawn = 1'b0;
+      end else if (!stray_drawn) begin
+        stray_drawn = 1'b1;
+        stray_wait  = $urandom_range(STRAY_GAP, 1);
+      end
+      if (stray_owed && bursts.size() != 0 && stray_wait != 0) stray_wait--;
+
       // A stray beat goes out with ARREADY low, so no burst of its ID can open at the same edge.
-      // In traffic it waits for a burst to be open on the port
-      stray_now = !(rvalid && !rready) && ((PORT == stray_r_port && stray_r_now) ||
-          (stray_enable && stray_r_done < stray_r_wanted && bursts.size() != 0 &&
-           $urandom_range(999) < STRAY_PERMILLE));
+      // In traffic it goes out in the first cycle after its wait with a burst open and a free ID.
+      // Once every descriptor has been read, the last beat of the port's only open burst may end
+      // the traffic, so an owed stray goes ahead of it
+      last_beat = bursts.size() == 1 && bursts[0].due <= cycle && bursts[0].beat == bursts[0].len;
+      id = -1;
+      if (PORT == stray_r_port && stray_r_now) begin
+        id = stray_r_id >= 0 ? stray_r_id : stray_id();
+      end else if (stray_owed && bursts.size() != 0 && !(rvalid && !rready) &&
+                   (stray_wait == 0 || (desc_fetches >= num_jobs && last_beat))) begin
+        id = stray_id();
+      end
+      stray_now = !(rvalid && !rready) && id >= 0;
       arready <= !stray_now && $urandom_range(99) >= rd_ar_stall;
 
       // Offer the next beat unless one is still waiting
       if (stray_now) begin
         current_stray = 1'b1;
         strays_sent++;
-        if (!(PORT == stray_r_port && stray_r_now)) stray_r_done++;
+        if (!(PORT == stray_r_port && stray_r_now)) begin
+          stray_r_done++;
+          stray_drawn = 1'b0;
+          $display("top: stray R beat %0d of %0d on port %0d, ID 0x%02h, cycle %0d, %0d open",
+                   stray_r_done, stray_r_wanted, PORT, id, tb_cycle, bursts.size());
+        end
         rvalid <= 1'b1;
-        rid    <= (PORT == stray_r_port && stray_r_now && stray_r_id >= 0) ? 7'(stray_r_id) : stray_id();
+        rid    <= 7'(id);
         rdata  <= {16{$urandom}};
         rresp  <= 2'b00;
         rlast  <= 1'b1;

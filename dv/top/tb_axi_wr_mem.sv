@@ -42,8 +42,8 @@ module tb_axi_wr_mem
     longint      due;
   } b_t;
 
-  // Chance per cycle of a stray response while some are still to be injected
-  localparam int STRAY_PERMILLE = 5;
+  // Longest wait for an owed stray response, in cycles with a write open
+  localparam int STRAY_GAP = 400;
 
   aw_t addresses[$];
   w_t beats[$];
@@ -53,6 +53,8 @@ module tb_axi_wr_mem
   int unsigned outstanding;
   longint bursts_written;
   bit b_stray;
+  bit stray_drawn;
+  int unsigned stray_wait;
 
   // Responses of a held job wait until the testbench releases them
   function automatic bit held(b_t b);
@@ -118,6 +120,7 @@ module tb_axi_wr_mem
       wr_outstanding = 0;
       last_due = 0;
       b_stray = 1'b0;
+      stray_drawn = 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
@@ -126,6 +129,7 @@ module tb_axi_wr_mem
     end else begin
       bit stray_now;
       bit stray_idle;
+      bit stray_owed;
       bit offer;
       cycle++;
 
@@ -164,24 +168,41 @@ module tb_axi_wr_mem
       while (addresses.size() != 0 && burst_beats_ready() != 0) complete_burst();
       wr_outstanding = outstanding;
 
-      // A stray response takes a cycle with no response offered. In traffic it waits for a write to
-      // be open and carries a nonzero ID. With no write open it carries ID 0 and goes out with
+      // Draw the wait of the next owed stray response and count it down while a write is open
+      stray_owed = stray_enable && stray_b_done < stray_b_wanted;
+      if (!stray_owed) begin
+        stray_drawn = 1'b0;
+      end else if (!stray_drawn) begin
+        stray_drawn = 1'b1;
+        stray_wait  = $urandom_range(STRAY_GAP, 1);
+      end
+      if (stray_owed && outstanding != 0 && stray_wait != 0) stray_wait--;
+
+      // In traffic a stray response goes out in the first cycle after its wait with a write open
+      // and no response offered, and carries a nonzero ID. Once every output beat has been
+      // written only the last responses are left, so an owed stray waits no longer and goes
+      // ahead of an offered response. With no write open it carries ID 0 and goes out with
       // AWREADY low, so no write can open at the same edge
       stray_idle = stray_b_now && outstanding == 0 && addresses.size() == 0;
       offer = responses.size() != 0 && responses[0].due <= cycle && !held(responses[0]);
-      stray_now = !(bvalid && !bready) && !offer && (stray_idle ||
-          (stray_enable && stray_b_done < stray_b_wanted && outstanding != 0 &&
-           $urandom_range(999) < STRAY_PERMILLE));
+      stray_now = !(bvalid && !bready) && ((stray_idle && !offer) ||
+          (stray_owed && outstanding != 0 &&
+           ((stray_wait == 0 && !offer) || written_count.size() >= expect_image.size())));
       awready <= !stray_now && $urandom_range(99) >= wr_aw_stall;
       wready  <= $urandom_range(99) >= wr_w_stall;
 
       // Offer the oldest due response
       if (stray_now) begin
         b_stray = 1'b1;
-        if (!stray_idle) stray_b_done++;
         bvalid <= 1'b1;
         if (stray_idle && stray_b_id >= 0) bid <= 7'(stray_b_id);
         else bid <= stray_idle ? 7'd0 : 7'($urandom_range(127, 1));
+        if (!stray_idle) begin
+          stray_b_done++;
+          stray_drawn = 1'b0;
+          $display("top: stray B response %0d of %0d, cycle %0d, %0d writes open", stray_b_done,
+                   stray_b_wanted, tb_cycle, outstanding);
+        end
         bresp  <= 2'b00;
       end else if (!(bvalid && !bready)) begin
         if (offer) begin

@@ -984,6 +984,8 @@ module tb_top
     int unsigned fetched;
     longint deadline;
     bit [31:0] ctrl;
+    bit ring_more;
+    bit ring_idle;
     waiting_for = "the STOP and IDLE checks";
     ctrl = irq_mode ? CTRL_IRQ_EN : 0;
     $display("top: STOP with job 0 in flight at cycle %0d", tb_cycle);
@@ -997,9 +999,13 @@ module tb_top
                "RING_SIZE written with ENABLE clear and a job in flight");
     reg_write(REG_CTRL, ctrl | CTRL_STOP | CTRL_ENABLE);
 
-    // Ring for one more job, which must wait
-    if (submitted < int'(num_jobs) && submitted < collected + int'(ring_size) - 1)
-      submit_jobs(submitted + 1);
+    // Ring for one more job, which must wait. A job with an injected flip, and the job after one
+    // whose completion is not yet read, is rung only once the engine is idle, so that the flip
+    // is armed with no other job in flight
+    ring_more = submitted < int'(num_jobs) && submitted < collected + int'(ring_size) - 1;
+    ring_idle = ecc_cases.exists(submitted) ||
+        (ecc_cases.exists(submitted - 1) && collected < submitted);
+    if (ring_more && !ring_idle) submit_jobs(submitted + 1);
 
     // Jobs in flight finish and nothing more is fetched
     deadline = tb_cycle + 100000;
@@ -1009,6 +1015,11 @@ module tb_top
     end while (!status[0] && tb_cycle < deadline);
     if (!status[0]) report_error("IDLE never set after STOP");
     if (status[6:4] != 0) report_error($sformatf("STATUS reads 0x%08h with IDLE set", status));
+    if (ring_more && ring_idle) begin
+      if (ecc_cases.exists(submitted)) arm_injection(submitted);
+      submit_jobs(submitted + 1);
+      if (cut_off(STOP_IDLE_CHECK, "as one more job was rung")) return;
+    end
     reg_read(REG_RING_HEAD, head);
     if (cut_off(STOP_IDLE_CHECK, "with the engine stopped")) return;
     fetched = desc_fetches;
@@ -1244,7 +1255,9 @@ module tb_top
     if (abort_run) return;
 
     // Stray responses go into the run that is checked, after any reset in mid-traffic
-    stray_enable = !reset_configured || resets_in_traffic != 0;
+    stray_r_done = 0;
+    stray_b_done = 0;
+    stray_enable = !(reset_configured || reset_mid) || resets_in_traffic != 0;
     stop_pending = case_checks.exists("stop_idle");
     cq_full_pending = case_checks.exists("cq_full");
     next_doorbell = 0;
@@ -1266,7 +1279,13 @@ module tb_top
         if (target > collected + int'(ring_size) - 1) target = collected + int'(ring_size) - 1;
 
         // A job with an injected flip goes alone into an idle engine, so its first pooled chunk
-        // is the next one written
+        // is the next one written. A doorbell stops short of it
+        for (int k = submitted + 1; k < target; k++) begin
+          if (ecc_cases.exists(k)) begin
+            target = k;
+            break;
+          end
+        end
         if (ecc_cases.exists(submitted) || ecc_cases.exists(submitted - 1)) begin
           if (collected < submitted) begin
             target = submitted;
