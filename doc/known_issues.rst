@@ -15,33 +15,22 @@ Timing and sign-off
 
    * - Item
      - Reason
-   * - ``fsh_pool`` and the linked top miss setup before placement
-       (-1742.8 ps, ``make synth-fsh_pool``, and -5963.7 ps,
-       ``make synth-fsh_top SYN_RELINK=1``)
-     - Every failing endpoint of ``fsh_pool`` lies behind the common enable
-       ``pool_pipe_en``, which leaves the skid flop with 770 loads in the
-       unit netlist and reaches the arithmetic part netlists unbuffered.
-       With a 300 ps buffer tree assumed on the enable (OpenSTA
-       ``set_assigned_delay`` on the skid flop), the unit meets by 387.4 ps.
-       Its worst path then runs from the weight bits of ``deq_pool_piece``
-       through one group's operand select (72 pins) into the first
-       multiplier stage. The ``fsh_pool`` figure was taken before the lane
-       parameter was added, which leaves the default logic unchanged. The top
-       figure predates the copied operand select and has not been measured
-       again. No placed figure exists for the enable at full width.
    * - Post-synthesis timing leaves out wires, clock skew, hold, the fast
        corner and the reset
-     - Timing is taken before placement with an ideal clock and
-       unbuffered high-fanout nets. Setup from ``rst_n`` and from the reset
+     - Timing is taken before placement with an ideal clock and no wires.
+       High-fanout nets are buffered for slew and capacitance only, so the
+       buffer trees of the pooling enable and the wide operand nets carry no
+       wire delay across a unit of about 600,000 cells. No placed figure
+       exists for the pooling enable at full width. Setup from ``rst_n`` and from the reset
        synchronizer and recovery on every asynchronous pin are cut. The
        reset also feeds data logic in ``fsh_cmd`` and ``fsh_ow`` with a
        fanout of about 4,300, which must be timed after placement. The
        fakeram libraries have one corner.
-   * - ``fsh_deq`` and ``fsh_ia`` are timed from part netlists
+   * - ``fsh_deq``, ``fsh_pool`` and ``fsh_ia`` are timed from part netlists
      - Their FP32 multipliers, adders and PEs are synthesized alone and
-       linked, so no logic is optimized or buffered across a part boundary
-       (``scale_s1`` in ``fsh_deq`` drives 577 loads).
-   * - ``fsh_deq`` has 492,000 cells
+       linked, so no logic is optimized across a part boundary. Buffers are
+       added after linking.
+   * - ``fsh_deq`` has 496,000 cells
      - Each of its 64 lanes has a full FP32 multiplier for the INT8 and
        INT4 scale, although the quantized value has at most eight
        significant bits. Area only, timing passes.
@@ -144,12 +133,17 @@ Tests
        parameters overridden, seeds 1 to 60 and 1 to 12), and every job was
        bit-exact.
    * - Some random scenarios are kept apart
-     - Seeds that reset in mid-traffic carry no ``STOP``, full queue or
-       stray responses, because the testbench injects strays before the
-       reset and expects the reset to cut off a STOP or full-queue check.
-       ``STOP`` and ECC never share a seed, and a doorbell never spans an ECC
-       job, because the testbench arms a flip only on a doorbell that ends at
-       its job. ECC flips on table vectors use sum mode and features 1 to 3.
+     - Seeds that reset in mid-traffic carry no ``STOP`` or full-queue
+       check, because the testbench expects the reset to cut one of them
+       off. ECC flips on table vectors use sum mode and features 1 to 3.
+   * - Stray responses in traffic are placed by the testbench
+     - Each stray R beat or B response waits 1 to 400 cycles with a burst or
+       write open. Once every descriptor has been read, an owed R beat goes
+       ahead of the last beat of a port's only open burst, and once every
+       output beat has been written, an owed B response goes out at once,
+       so the count asked for is always sent, but in a case with little
+       traffic the strays come close together. Stray R beats use only row
+       IDs below ``IDS_PER_PORT`` and, on port 0, control IDs.
    * - No top-level case for INT8 rows at D = 16 completing on both ports in
        one cycle
      - The reorder buffer test covers it (237 such cycles).
@@ -159,6 +153,10 @@ Tests
      - ``+reset_mid`` fires on an output write, so it cuts off the STOP and
        full-queue checks only while the engine waits for IDLE or the queue
        fills, never while the engine is stopped or the queue is full.
+   * - A top-level testbench build is judged current by file times
+     - ``dv/top/test.mk`` rebuilds ``tb_top`` only when a source is newer
+       than the last build's result, so a source edited while a build runs
+       is not rebuilt. A clean checkout, as in CI, is not affected.
    * - The two-lane build of the pooling testbench runs one seed
      - It sees only lanes 0 and 32 of every chunk. The lanes between are
        tested only at the default width.

@@ -17,6 +17,14 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 
+# Buffer the high-fanout nets
+# A synthesized net drives every load directly, so a pipeline enable with
+# thousands of loads shows a transition of nanoseconds. Build the buffer trees
+# that placement would build, sized for the libraries' slew and capacitance
+# limits. Wires are not estimated before placement.
+repair_design -pre_placement
+set buffers [expr {[llength [[ord::get_db_block] getInsts]] - $cells - $macros}]
+
 # Write the summary
 set worst [sta::worst_slack -max -corner $corner]
 set failing [llength [find_timing_paths -corner $corner -path_delay max \
@@ -25,10 +33,11 @@ set summary [open $reports/sta_summary.txt w]
 puts $summary "design $::env(DESIGN_NAME)"
 puts $summary "cells $cells"
 puts $summary "macros $macros"
+puts $summary "buffers $buffers"
 puts $summary "worst_setup_slack_ps [format %.1f $worst]"
 puts $summary "failing_endpoints $failing"
 close $summary
-puts "sta: $::env(DESIGN_NAME) cells $cells macros $macros worst setup slack [format %.1f $worst] ps"
+puts "sta: $::env(DESIGN_NAME) cells $cells macros $macros buffers $buffers worst setup slack [format %.1f $worst] ps"
 
 # Write the failing endpoints and the worst paths
 report_checks -corner $corner -path_delay max -slack_max 0 \

@@ -79,41 +79,45 @@ random out-of-order return and 10% ready stalls.
 frontend, `-noabc`, ASAP7) on each unit of the default build at full size
 and times it with OpenSTA at the slow corner against one 2,500 ps clock
 (`syn/config.mk`, `syn/constraints.sdc`). Ports get 500 ps of external delay.
-The timing is taken before placement, with an ideal clock, no wire
-parasitics and high-fanout nets not yet buffered, and the reset is not timed.
-The interaction array, the dequantizer and the pooling unit are too large to
-synthesize flat here, so their arithmetic parts are synthesized alone and
-linked as netlists, and the top is linked from the unit netlists.
+Before timing, `syn/sta.tcl` buffers every net that breaks the libraries'
+slew or capacitance limits with the resizer's pre-placement repair, as
+placement would, so that a net such as the pooling pipeline's common enable
+is timed through a buffer tree instead of as one gate driving thousands of
+pins. The timing is taken before placement, with an ideal clock and no wire
+parasitics, and the reset is not timed. The interaction array, the
+dequantizer and the pooling unit are too large to synthesize flat here, so
+their arithmetic parts are synthesized alone and linked as netlists, and the
+top is linked from the unit netlists.
 
-| Design | Cells | Macros | Worst setup slack (ps) | Make target |
-|---|---|---|---|---|
-| `fsh_cmd` | 34,708 | 0 | 1412.0 | `make synth-fsh_cmd` |
-| `fsh_idx` | 93,007 | 36 | 579.7 | `make synth-fsh_idx` |
-| `fsh_issue` | 8,226 | 0 | 1463.4 | `make synth-fsh_issue` |
-| `fsh_rob` | 118,510 | 74 | 406.3 | `make synth-fsh_rob` |
-| `fsh_deq` (from parts) | 492,422 | 0 | 526.3 | `make synth-fsh_deq` |
-| `fsh_pool` (from parts) | 588,577 | 0 | -1742.8 (46,711 endpoints) | `make synth-fsh_pool` |
-| `fsh_spad` | 58,391 | 96 | 920.8 | `make synth-fsh_spad` |
-| `fsh_ia` (from parts) | 991,329 | 0 | 1310.0 | `make synth-fsh_ia` |
-| `fsh_flat` | 24,082 | 32 | 1256.3 | `make synth-fsh_flat` |
-| `fsh_ow` | 32,852 | 0 | 1400.0 | `make synth-fsh_ow` |
-| `fsh_top` (linked) | 2,441,668 | 238 | -5963.7 (80,494 endpoints) | `make synth-fsh_top SYN_RELINK=1` |
+| Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target |
+|---|---|---|---|---|---|
+| `fsh_cmd` | 34,708 | 0 | 3,365 | 1412.6 | `make synth-fsh_cmd` |
+| `fsh_idx` | 93,007 | 36 | 10,458 | 289.9 | `make synth-fsh_idx` |
+| `fsh_issue` | 8,226 | 0 | 584 | 1458.1 | `make synth-fsh_issue` |
+| `fsh_rob` | 115,462 | 74 | 16,461 | 616.5 | `make synth-fsh_rob` |
+| `fsh_deq` (from parts) | 495,814 | 0 | 35,731 | 852.6 | `make synth-fsh_deq` |
+| `fsh_pool` (from parts) | 591,344 | 0 | 43,993 | 441.2 | `make synth-fsh_pool` |
+| `fsh_spad` | 58,391 | 96 | 6,648 | 882.8 | `make synth-fsh_spad` |
+| `fsh_ia` (from parts) | 981,601 | 0 | 91,692 | 1218.8 | `make synth-fsh_ia` |
+| `fsh_flat` | 24,082 | 32 | 3,129 | 1234.3 | `make synth-fsh_flat` |
+| `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` |
+| `fsh_top` (linked) | 2,435,492 | 238 | 216,000 | 289.9 | `make synth-fsh_top SYN_RELINK=1` |
 
-The `fsh_cmd` and `fsh_issue` rows predate the last start-stamp change (71
-flops), and the `fsh_top` row predates the operand select copies of the
-pooling unit described below. Every failing endpoint of `fsh_pool` lies
-behind the common enable `pool_pipe_en`, which leaves the pooling unit's skid
-flop with 770 loads in the unit netlist and reaches the arithmetic part
-netlists with no buffer before placement. With a 300 ps buffer tree assumed on
-the enable (OpenSTA `set_assigned_delay` on the skid flop), the unit meets by
-387.4 ps, and its worst path then runs from the weight bits of the
-dequantizer's output through one group's operand select (72 pins) into the
-first multiplier stage. The operand select of the 64 pooling multipliers is
-registered in a copy for every lane and, with the reciprocal, in a copy for
-every group of eight lanes, so that no select drives more than eight
-multipliers. The `fsh_pool` row was measured before the lane-count parameter
-was added, which leaves the default build's logic unchanged. No clock figure
-is claimed until a placed run of the pooling unit at full width exists.
+Every unit and the linked top meet setup. The top's worst path is the
+index unit's own (the count of index words left in a pending beat), and no
+path between two units is among the top's 2,000 worst endpoints. The linked
+top took 49 minutes and 11.9 GB. The pooling unit's worst path runs from the weight
+bits of the dequantizer's output through one group's operand select into the
+first multiplier stage. Its common enable `pool_pipe_en` is a flop output and
+reaches every enabled flop of the unit through the buffer tree. The operand
+select of the 64 pooling multipliers is registered in a copy for every lane,
+and the reciprocal in a copy for every group of eight lanes, which takes its
+select from the copy of its first lane, so that no select drives more than
+eight multipliers. The rows of `fsh_rob`, `fsh_deq` and `fsh_pool` were
+measured on the current sources. The other units were synthesized before the
+last changes to the package, which added the pooling lane map and nested the
+piece control in the reorder buffer's own struct, neither of which those
+units use.
 
 ### Layout
 
