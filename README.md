@@ -41,10 +41,11 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-The design is not released. Timing of the pooling unit's common enable is
-not closed before placement, layout is incomplete and the release-order
-proof covers two features a sample. `doc/known_issues.rst` lists every open item, failing
-check and missed target.
+The design is not released, because layout is incomplete: the scratchpad
+run has not been laid out. Every unit and the linked top meet setup at
+400 MHz after synthesis, with buffer trees but before placement.
+`doc/known_issues.rst` lists every open item, failing check and missed
+target.
 
 | Feature | State |
 |---|---|
