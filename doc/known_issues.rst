@@ -36,9 +36,24 @@ Timing and sign-off
        significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
      - Sixteen of the eighteen runs are laid out and pass every check. The
-       runs ``rob_rport`` and ``spad`` have not been laid out. A detailed route of 20,000 to 35,000
-       cells took 8 to 15 GB here, so the routes had to run about one at a
-       time on the shared machine.
+       detailed route of ``spad`` (72 RAM macros) was stopped by the
+       out-of-memory killer at 20.7 GB with four threads on a machine of
+       24 GB. ``rob_rport`` fails hold at the fast corner after global route
+       (-72.1 ps), see the next row. Each of the two has had one attempt.
+   * - RAM macro inputs fail hold where the macro clock arrives late
+     - In ``rob_rport`` clock tree synthesis gives the 68 macro clock pins a
+       tree of three levels with wires of up to 123 ps, so at the fast
+       corner the macros are clocked 55 ps later on average, and up to
+       123 ps later, than the flops of
+       ``fsh_ram_1r1w`` that drive their write pins, while the macros ask
+       50 ps of hold. The repair took 14,602 hold buffers. The planned fix is
+       a falling-edge register stage between the wrapper's write stage and
+       the macro write pins, which leaves the macro sampling at the same
+       rising edge and gives those pins half a period of hold margin, and
+       one clock tree leaf buffer for every two macros
+       (``-macro_clustering_size 2``), which in a trial on the placed design
+       cut the fast-corner hold TNS by 80%. The same wrapper serves the
+       other macro runs, which passed with fewer buffers.
    * - Hold slack at the fast corner is thin where RAM macros sit
      - With the 20 ps repair margin, ``idx_row`` ends at 8.5 ps, ``rob_bagq``
        at 12.4 ps, ``rob_win`` at 14.2 ps, ``idx_off`` at 17.9 ps and

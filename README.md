@@ -66,7 +66,7 @@ target.
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`) |
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | 100% of 2,805 jobs on the current RTL: seeds 161 to 300 and the directed cases on each build, default 991 of 991, small 934 of 934, mid 880 of 880, with both stamps checked to the cycle. Before the pooling operand select was copied, seeds 1 to 160 gave 3,165 of 3,165. | `make regress REGRESS_SEEDS=161-300` |
+| Bit-exact results | at least 99% of jobs | 100% of 1,488 jobs on the current RTL: seeds 301 to 360 and the directed cases on each build, default 560 of 560, small 503 of 503, mid 425 of 425, with both stamps checked to the cycle and random cases that wrap the ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. Earlier RTL gave 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160) with plain random jobs. | `make regress REGRESS_SEEDS=301-360` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 8 listed exclusions, 75 of 75 cover points, with every tb_top build instrumented | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag | `make test-idx` |
 
@@ -194,12 +194,20 @@ was started from its global route by calling the flow directly, because its
 unchanged sources had been copied again and the make target would have
 started over from synthesis.
 
-The other runs have not been laid out yet:
+Two runs have no layout that passes:
 
-| Run | Design | Build parameters | Cells after synthesis | Macros | Reason |
+| Run | Design | Build parameters | Cells after synthesis | Macros | State |
 |---|---|---|---|---|---|
-| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | not laid out yet |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | not laid out yet |
+| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | hold at the fast corner not repaired after global route (-72.1 ps on macro write-address pins) |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | detailed route stopped by the out-of-memory killer at 20.7 GB with four threads |
+
+In `rob_rport` the clock tree reaches the 68 macro clock pins through a
+shallow tree with long wires, so at the fast corner they are clocked 55 ps
+later on average, and up to 123 ps later, than the flops that drive them. Clock tree synthesis left
+2,348 macro inputs failing hold by up to 132.5 ps, and the repair took
+14,602 hold buffers, which nearly doubled the cell count. The repair after
+global route then stopped at -72.1 ps. `doc/known_issues.rst` gives the fix
+that is planned.
 
 Cells after synthesis are counted by `make pnr-synth-<run>`.
 
