@@ -42,7 +42,8 @@ defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
 The design is not released, because layout is incomplete: the scratchpad
-run has not been laid out. Every unit and the linked top meet setup at
+run ran out of memory in detailed route, and the reorder buffer's read-port
+run fails hold at its RAM macros. Every unit and the linked top meet setup at
 400 MHz after synthesis, with buffer trees but before placement.
 `doc/known_issues.rst` lists every open item, failing check and missed
 target.
