@@ -48,12 +48,16 @@ Timing and sign-off
        ``fsh_ram_1r1w`` that drive their write pins, while the macros ask
        50 ps of hold. The repair took 14,602 hold buffers. The planned fix is
        a falling-edge register stage between the wrapper's write stage and
-       the macro write pins, which leaves the macro sampling at the same
-       rising edge and gives those pins half a period of hold margin, and
-       one clock tree leaf buffer for every two macros
-       (``-macro_clustering_size 2``), which in a trial on the placed design
-       cut the fast-corner hold TNS by 80%. The same wrapper serves the
-       other macro runs, which passed with fewer buffers.
+       the macro write pins, which leaves the macro writing at the same
+       rising edge and gives those pins about half a period of hold margin.
+       A trial of that stage, laid out up to clock tree synthesis, left 36
+       failing hold endpoints instead of 2,348 (-28.7 ps on macro read
+       addresses driven from a port) and took 55 hold buffers, with +520.9 ps
+       of setup at the slow corner. It was run outside the repository and
+       is not in the design. One leaf buffer for every two macros
+       (``-macro_clustering_size 2``) made the worst hold slack worse in the
+       same trial. The same wrapper serves the other macro runs, which
+       passed with fewer buffers.
    * - Hold slack at the fast corner is thin where RAM macros sit
      - With the 20 ps repair margin, ``idx_row`` ends at 8.5 ps, ``rob_bagq``
        at 12.4 ps, ``rob_win`` at 14.2 ps, ``idx_off`` at 17.9 ps and
