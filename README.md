@@ -116,7 +116,8 @@ select of the 64 pooling multipliers is registered in a copy for every lane,
 and the reciprocal in a copy for every group of eight lanes, which takes its
 select from the copy of its first lane, so that no select drives more than
 eight multipliers. The rows of `fsh_rob`, `fsh_deq` and `fsh_pool` were
-measured on the current sources. The other units were synthesized before the
+measured on the current sources, and the linked top takes those netlists.
+The other units were synthesized before the
 last changes to the package, which added the pooling lane map and nested the
 piece control in the reorder buffer's own struct, neither of which those
 units use.
