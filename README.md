@@ -271,10 +271,10 @@ Verilator build through ccache, and ends with each stage's wall and CPU
 time. The test stage runs every test group with coverage
 (`make coverage-clean test COVERAGE=1`), and the coverage stage reports on
 those runs (`make coverage-report`), so the tests run once. A clean run of
-`.ci/run` pinned to two cores with an empty HOME took 2,823 s (47 minutes),
-with 5,464 s of CPU time in the stages. The test stage took 2,809 s, formal
-1,974 s and mutants 2,662 s of wall time, side by side. On all eight cores a
-clean run took 1,012 s (17 minutes).
+`.ci/run` pinned to two cores with an empty HOME took 4,031 s (67 minutes),
+with 7,962 s of CPU time in the stages. The test stage took 3,932 s, formal
+2,975 s and mutants 4,018 s of wall time, side by side. On six cores of a
+loaded machine a clean run took 1,861 s (31 minutes).
 
 | Target | What it does |
 |---|---|
