@@ -188,15 +188,9 @@ module tb_axi_rd_mem
       outstanding = bursts.size();
       rd_outstanding[PORT] = outstanding;
 
-      // Draw the wait of the next owed stray beat and count it down while a burst is open
+      // Count down the wait of the next owed stray beat while a burst is open
       stray_owed = stray_enable && stray_r_done < stray_r_wanted;
-      if (!stray_owed) begin
-        stray_drawn = 1'b0;
-      end else if (!stray_drawn) begin
-        stray_drawn = 1'b1;
-        stray_wait  = $urandom_range(STRAY_GAP, 1);
-      end
-      if (stray_owed && bursts.size() != 0 && stray_wait != 0) stray_wait--;
+      stray_countdown(stray_owed, bursts.size() != 0, STRAY_GAP, stray_drawn, stray_wait);
 
       // A stray beat goes out with ARREADY low, so no burst of its ID can open at the same edge.
       // In traffic it goes out in the first cycle after its wait with a burst open and a free ID.

@@ -168,15 +168,9 @@ module tb_axi_wr_mem
       while (addresses.size() != 0 && burst_beats_ready() != 0) complete_burst();
       wr_outstanding = outstanding;
 
-      // Draw the wait of the next owed stray response and count it down while a write is open
+      // Count down the wait of the next owed stray response while a write is open
       stray_owed = stray_enable && stray_b_done < stray_b_wanted;
-      if (!stray_owed) begin
-        stray_drawn = 1'b0;
-      end else if (!stray_drawn) begin
-        stray_drawn = 1'b1;
-        stray_wait  = $urandom_range(STRAY_GAP, 1);
-      end
-      if (stray_owed && outstanding != 0 && stray_wait != 0) stray_wait--;
+      stray_countdown(stray_owed, outstanding != 0, STRAY_GAP, stray_drawn, stray_wait);
 
       // In traffic a stray response goes out in the first cycle after its wait with a write open
       // and no response offered, and carries a nonzero ID. Once every output beat has been

@@ -589,4 +589,16 @@ package tb_top_pkg;
     job_b_beats.delete();
   endfunction
 
+  // Draw the wait of the next owed stray response and count it down in cycles with traffic open
+  function automatic void stray_countdown(bit owed, bit traffic, int unsigned gap, ref bit drawn,
+                                          ref int unsigned countdown);
+    if (!owed) begin
+      drawn = 1'b0;
+    end else if (!drawn) begin
+      drawn = 1'b1;
+      countdown = $urandom_range(gap, 1);
+    end
+    if (owed && traffic && countdown != 0) countdown--;
+  endfunction
+
 endpackage
