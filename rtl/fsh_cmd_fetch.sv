@@ -343,6 +343,7 @@ module fsh_cmd_fetch
       .DEPTH(MAX_JOBS)
   ) u_desc_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (desc_arrive),
       .wr_addr(resp_job),
       .wr_data(desc_wr_entry),

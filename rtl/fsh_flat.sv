@@ -412,6 +412,7 @@ module fsh_flat
           .DEPTH(RAM_DEPTH)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en_q[slot][lane]),
           .we   (ram_we_q[slot][lane]),
           .addr (ram_addr_q[slot][lane]),

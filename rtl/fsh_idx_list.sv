@@ -378,6 +378,7 @@ module fsh_idx_list
       .DEPTH(SLOTS)
   ) u_data_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (resp_mine),
       .wr_addr(resp_slot),
       .wr_data(resp.data),

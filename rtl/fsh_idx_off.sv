@@ -240,6 +240,7 @@ module fsh_idx_off
       .DEPTH(TABLE_RAM_DEPTH)
   ) u_table_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (table_we),
       .wr_addr({table_half, table_index}),
       .wr_data(table_offset_addr),
@@ -344,6 +345,7 @@ module fsh_idx_off
       .DEPTH(OFF_RING_DEPTH)
   ) u_ring_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (resp_mine),
       .wr_addr(resp_slot),
       .wr_data(resp.data),
@@ -357,6 +359,7 @@ module fsh_idx_off
       .DEPTH(OFF_RING_DEPTH)
   ) u_head_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (resp_mine),
       .wr_addr(resp_slot),
       .wr_data(resp.data[LIST_ENTRY_W-1:0]),

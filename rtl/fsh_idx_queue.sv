@@ -65,6 +65,7 @@ module fsh_idx_queue #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (push_fire),
       .wr_addr(queue_wr_ptr_q),
       .wr_data(push_data),

@@ -202,6 +202,7 @@ module fsh_idx_row
       .DEPTH(TABLE_RAM_DEPTH)
   ) u_table_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (table_we),
       .wr_addr({table_half, table_index}),
       .wr_data(table_fields),

@@ -262,6 +262,7 @@ module fsh_idx_walk
       .DEPTH(TABLE_RAM_DEPTH)
   ) u_table_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (table_we),
       .wr_addr({table_half, table_index}),
       .wr_data(table_fields),

@@ -5,6 +5,7 @@ module fsh_ram_1r1w #(
     parameter int DEPTH = 256
 ) (
     input  logic                                         clk,
+    input  logic                                         rst_n,
     input  logic                                         wr_en,
     input  logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] wr_addr,
     input  logic [                            WIDTH-1:0] wr_data,
@@ -70,11 +71,18 @@ module fsh_ram_1r1w #(
     // Delay every write by one cycle. A read of the address written in the
     // same cycle then finds the old word in the macro, as in the flop array,
     // and a read one cycle after a write takes the word from this register
-    // because the macro output is undefined when both ports meet. The wrapper
-    // has no reset, so a random write can land at the first edge, before any
-    // write of the user, in an array whose contents are undefined anyway.
+    // because the macro output is undefined when both ports meet. A reset
+    // drops the write of the cycle before it, so the contents are defined
+    // only up to the writes made two cycles before a reset.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_valid_s1 <= 1'b0;
+      end else begin
+        wr_valid_s1 <= wr_en;
+      end
+    end
+
     always_ff @(posedge clk) begin
-      wr_valid_s1 <= wr_en;
       if (wr_en) begin
         wr_addr_s1 <= wr_addr;
         wr_data_s1 <= wr_data;
@@ -90,11 +98,37 @@ module fsh_ram_1r1w #(
     assign tile_rd_row  = ROW_W'(tile_rd_addr[TILE_ADDR_W-1:MACRO_ADDR_W]);
     assign tile_rd_word = tile_rd_addr[MACRO_ADDR_W-1:0];
 
+    // Drive the macro write pins from falling-edge copies. The macro still
+    // writes at the same rising edge, but its write pins gain half a period
+    // of hold, because the clock tree reaches the macro clock pins up to
+    // 120 ps later than the flops that feed them at the fast corner.
+    logic [ROWS-1:0] row_wen_s1;
+    logic [ROWS-1:0] row_wen_s1n;
+    logic [MACRO_ADDR_W-1:0] tile_wr_word_s1n;
+    logic [TILE_WIDTH-1:0] tile_wr_data_s1n;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_wen
+      assign row_wen_s1[row] = wr_valid_s1 && (tile_wr_row == ROW_W'(row));
+    end : g_row_wen
+
+    always_ff @(negedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_wen_s1n <= '0;
+      end else begin
+        row_wen_s1n <= row_wen_s1;
+      end
+    end
+
+    always_ff @(negedge clk) begin
+      if (wr_valid_s1) begin
+        tile_wr_word_s1n <= tile_wr_word;
+        tile_wr_data_s1n <= tile_wr_data;
+      end
+    end
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_wen;
       logic row_ren;
 
-      assign row_wen = wr_valid_s1 && (tile_wr_row == ROW_W'(row));
       assign row_ren = rd_en && (tile_rd_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
@@ -102,10 +136,10 @@ module fsh_ram_1r1w #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (row_ren),
-            .wen_in   (row_wen),
+            .wen_in   (row_wen_s1n[row]),
             .raddr_in (tile_rd_word),
-            .waddr_in (tile_wr_word),
-            .wdata_in (tile_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .waddr_in (tile_wr_word_s1n),
+            .wdata_in (tile_wr_data_s1n[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
             .rdata_out(tile_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );
@@ -115,8 +149,15 @@ module fsh_ram_1r1w #(
     // Track the read in flight
     assign rd_bypass = wr_valid_s1 && (wr_addr_s1 == rd_addr);
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_valid_s1 <= 1'b0;
+      end else begin
+        rd_valid_s1 <= rd_en;
+      end
+    end
+
     always_ff @(posedge clk) begin
-      rd_valid_s1 <= rd_en;
       if (rd_en) begin
         rd_bypass_s1 <= rd_bypass;
       end

@@ -5,6 +5,7 @@ module fsh_ram_sp #(
     parameter int DEPTH = 256
 ) (
     input  logic                                         clk,
+    input  logic                                         rst_n,
     input  logic                                         en,
     input  logic                                         we,
     input  logic [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr,
@@ -82,8 +83,12 @@ module fsh_ram_sp #(
     end : g_row
 
     // Track the read in flight
-    always_ff @(posedge clk) begin
-      rd_valid_s1 <= en && !we;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_valid_s1 <= 1'b0;
+      end else begin
+        rd_valid_s1 <= en && !we;
+      end
     end
 
     // Select the row read

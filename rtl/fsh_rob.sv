@@ -303,6 +303,7 @@ module fsh_rob
       .DEPTH(ROB_ENTRIES)
   ) u_free_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (issue_rob_alloc_valid),
       .wr_addr(issue_rob_alloc.entry),
       .wr_data(alloc_free),

@@ -76,6 +76,7 @@ module fsh_rob_bagq
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (push_fire),
       .wr_addr(wr_ptr_q),
       .wr_data(push_bag),

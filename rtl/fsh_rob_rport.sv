@@ -279,6 +279,7 @@ module fsh_rob_rport
         .DEPTH(ROB_BANK_DEPTH)
     ) u_bank (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (bank_wr_en),
         .wr_addr(r2_beat_q[ROB_BEAT_W-1:ROB_BANK_W]),
         .wr_data(r2_data_q),
@@ -303,6 +304,7 @@ module fsh_rob_rport
       .DEPTH(ROB_ENTRIES)
   ) u_scale_bias (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (r2_valid_q && r2_sb_q),
       .wr_addr(r2_entry_q),
       .wr_data(r2_sb_data),

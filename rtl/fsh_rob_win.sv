@@ -132,6 +132,7 @@ module fsh_rob_win
       .DEPTH(ROB_ENTRIES)
   ) u_row_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (alloc_valid),
       .wr_addr(alloc.entry),
       .wr_data(alloc_info),

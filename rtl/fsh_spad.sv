@@ -335,6 +335,7 @@ module fsh_spad
           .DEPTH(DEPTH)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (wr_here_s1 || (rd_here && rd_bank_en[bank])),
           .we   (wr_here_s1),
           .addr (wr_here_s1 ? wr_addr_s1 : rd_addr[bank]),

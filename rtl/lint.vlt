@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fsh_idx*.sv" -match "*'info_q2'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_idx*.sv" -match "*'info'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_idx*.sv" -match "*'cur_rec_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_idx*.sv" -match "*'off_creq_push_ready'*"
+
+// The flop arrays of the RAM wrappers hold no control state, so only the macro mapping uses the reset
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_ram_*.sv" -match "*'rst_n'*"

@@ -16,11 +16,13 @@ set data_inputs [all_inputs -no_clocks]
 # Layout runs refer the budgets to the clock pin of one flop. The far flop
 # sits on the same clock tree in fsh_top, so after CTS the port is timed
 # against the real insertion delay at each corner instead of against an
-# ideal edge, which would ask for a hold buffer on every input.
+# ideal edge, which would ask for a hold buffer on every input. Take a
+# rising-edge flop (DFFH), because the RAM wrappers also hold falling-edge
+# flops (DFFL).
 set io_reference {}
 if {[info exists ::env(FSH_LAYOUT)]} {
   foreach pin [all_registers -edge_triggered -clock_pins] {
-    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    if {[string match DFFH* [get_property [get_cells -of_objects $pin] ref_name]]} {
       set io_reference [list -reference_pin $pin]
       break
     }

@@ -11,9 +11,9 @@ module fsh_ram_sp_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  // Skip the first edge. The wrapper has no reset, and in simulation a
-  // reset synchronizer that starts at zero gives its users no reset edge,
-  // so their flops still hold random values until this edge resets them.
+  // Skip the first edge. In simulation a reset synchronizer that starts at
+  // zero gives its users no reset edge, so their flops hold random values
+  // until this edge resets them.
   logic past_first_edge = 1'b0;
 
   always @(posedge clk) past_first_edge <= 1'b1;

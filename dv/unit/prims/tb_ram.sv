@@ -11,6 +11,9 @@ module tb_ram #(
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int RESET_CYCLES = 3;
+
+  logic rst_n;
 
   logic              sp_en;
   logic              sp_we;
@@ -30,6 +33,7 @@ module tb_ram #(
       .DEPTH(DEPTH)
   ) u_sp (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (sp_en),
       .we   (sp_we),
       .addr (sp_addr),
@@ -42,6 +46,7 @@ module tb_ram #(
       .DEPTH(DEPTH)
   ) u_tp (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (tp_wr_en),
       .wr_addr(tp_wr_addr),
       .wr_data(tp_wr_data),
@@ -114,6 +119,12 @@ module tb_ram #(
     tp_rd_en = 1'b0;
     tp_rd_addr = '0;
 
+    // Hold the wrappers in reset with their ports idle
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
     for (cycle = 0; cycle < CYCLES + DEPTH; cycle++) begin
       // Fill every word first, then mix reads and writes
       if (cycle < DEPTH) begin
@@ -136,6 +147,33 @@ module tb_ram #(
       end
       sp_wdata   = random_data();
       tp_wr_data = random_data();
+
+      // Reset once in mid-traffic, after one idle cycle, because the macro
+      // mapping drops a write made in the cycle before the reset. The
+      // contents survive, the read data is undefined until the next read,
+      // and the first cycle after the reset takes a read and a write.
+      if (cycle == (CYCLES + DEPTH) / 2 - 1) begin
+        sp_en = 1'b0;
+        tp_wr_en = 1'b0;
+        tp_rd_en = 1'b0;
+      end else if (cycle == (CYCLES + DEPTH) / 2) begin
+        sp_en = 1'b0;
+        tp_wr_en = 1'b0;
+        tp_rd_en = 1'b0;
+        rst_n = 1'b0;
+        sp_checked = 1'b0;
+        tp_checked = 1'b0;
+      end else if (cycle == (CYCLES + DEPTH) / 2 + RESET_CYCLES) begin
+        rst_n = 1'b1;
+        sp_en = 1'b1;
+        sp_we = 1'b0;
+        tp_wr_en = 1'b1;
+        tp_rd_en = 1'b1;
+      end else if (!rst_n) begin
+        sp_en = 1'b0;
+        tp_wr_en = 1'b0;
+        tp_rd_en = 1'b0;
+      end
 
       // Read data holds until the clock edge
       #1;
