@@ -225,10 +225,6 @@ Performance and design weaknesses
        that a read of the word being written returns the old data, as the
        flop model does. The macro's behaviour when both ports meet is not
        specified.
-   * - The RAM wrappers have no reset
-     - Their write-valid and read-valid flops are not reset. A write of
-       random content can land at the first clock edge, in an array whose
-       contents are undefined before the first write anyway.
    * - The mid build's scratchpad RAMs map poorly
      - Its 144 by 80 arrays map to five ``fakeram7_256x32`` macros each and
        leave 72% of the bits unused.

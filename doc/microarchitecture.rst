@@ -210,3 +210,27 @@ deskew                              ``ia_deskew_stages(N)``       N - 1
 output register                     ``IA_OUT_STAGES``             1
 flatten unit write                  ``FLAT_WR_DELAY``             2
 ==================================  ============================  =====
+
+RAM wrappers
+============
+
+Every RAM sits behind ``fsh_ram_sp`` (one port) or ``fsh_ram_1r1w`` (one
+read and one write port). Read data arrives in the cycle after the read and
+holds until the next read. In simulation both hold flop arrays. When
+``FSH_ASAP7_MACROS`` is defined, as in synthesis and layout, an array over
+4,096 bits is tiled from ``fakeram7_256x32`` or ``fakeregfile_128x64``
+macros, and smaller ones stay in flops.
+
+The macro branch of ``fsh_ram_1r1w`` registers every write for one cycle, so
+a read of the word being written in the same cycle returns the old word, as
+the flop array does, and a read in the cycle after a write takes the word
+from the write register, because the macro output is undefined when both
+ports meet on one word. The write pins of the macros are driven from copies
+of the write register loaded on the falling clock edge. The macro still
+writes at the same rising edge, but its write pins have half a period of
+hold margin, which covers the late clock that the macro clock pins get from
+clock tree synthesis.
+
+The valid flops of both macro branches are reset. A reset therefore drops a
+write made in the cycle before it, so you must treat the contents as
+undefined after a reset, as every user does.
