@@ -405,6 +405,69 @@ pieces are in the adder loop at once, among pieces of one D class.
      - D above 128: three or more pieces of one bag in the loop
      - ``test-pool``
 
+Dequantizer lanes
+-----------------
+
+``make test-deq`` checks every lane of ``fsh_deq`` (64 lanes, with
+``fsh_deq_chk`` bound) against values that ``deq_vectors.py`` computes with
+NumPy and ml_dtypes from the Numerics section of the interface
+specification. Every NaN is made canonical in the expected values. The
+generator also rounds a sample of about 47,000 finite quantized lanes with
+exact rationals and stops when NumPy differs, and it stops when the host
+flushes subnormals.
+
+==================  ==========================================================
+Rows                Contents
+==================  ==========================================================
+INT8, D = 256       200,000 rows, each a permutation of the 256 codes with its
+                    own scale and bias. Half are rotations of one permutation,
+                    which put every code on every lane, the rest are shuffled.
+INT8, random D      2,000 rows of random codes, so last chunks are partial
+INT4, random D      20,000 rows of the 16 codes in turn, rotated by one code
+                    from row to row
+FP16, BF16          every code once at D = 256, and random rows with special
+                    codes at random D
+FP32, random D      2,000 rows of special, subnormal and random values
+==================  ==========================================================
+
+Scales and biases are drawn from classes: special values (signed zeros,
+infinities, quiet and signalling NaNs of either sign and with payloads, the
+largest finite values, the smallest normals and subnormals), random
+encodings, normals of moderate, tiny and huge exponent, subnormals, scales at
+the overflow edge of ``scale * q`` and short mantissas. A share of the
+biases is aimed at the product of one code of the row, to cancel it, to put
+the sum exactly halfway between two FP32 values or to land near it. The
+generator counts the quantized lanes whose product or sum is a tie or
+overflows, and the NaN, infinite, subnormal, zero and negative zero
+results, and it fails when any count is zero.
+
+The testbench plays the release register. The common enable and the input
+valid change in stretches of 1,000 cycles between full rate, random stalls,
+random bubbles and bursts. In a stalled cycle the input either holds or
+shows a random legal piece, which the unit must ignore. Every piece has a
+random granule, random bytes around it in the three beats and random
+control fields, and float pieces carry a random scale and bias. Two percent
+of the pieces are followed by a poisoned or empty copy. The testbench checks
+the following:
+
+* every lane below D of the piece's chunk, or of its half for FP32, bit for
+  bit
+* the piece control, unchanged, ``DEQ_STAGES`` enabled edges after the piece
+  was taken, and valid low when no piece is due
+* the output held in every stalled cycle
+* valid low at once when ``rst_n`` is asserted in mid-run with pieces in the
+  pipeline (the lost pieces are sent again)
+
+It fails unless every INT8 and INT4 code has been checked on every lane,
+every FP16 and BF16 code on some lane, every granule in every format, and
+stalls, bubbles, poisoned or empty pieces and the reset have occurred.
+Lanes at or above D, the other half of an FP32 piece and the lanes of
+poisoned and empty pieces carry no meaning and are not compared.
+
+The vector file takes about 280 MB and is removed after a pass. On a
+machine loaded by other jobs ``make test-deq`` took 92 s (9 s for the
+vectors, 35 s for the build and 40 s for the run of 1.1 million cycles).
+
 Measured coverage
 =================
 

@@ -1,0 +1,35 @@
+# Dequantizer against NumPy
+
+TESTS += deq
+
+DEQ_DIR      := dv/unit/deq
+DEQ_BUILD    := $(BUILD)/deq
+DEQ_GEN_SEED := 7
+DEQ_SIM_SEED := 11
+DEQ_RTL      := rtl/fsh_pkg.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
+                rtl/fsh_fp32_mul.sv rtl/fsh_fp16_to_fp32.sv rtl/fsh_bf16_to_fp32.sv \
+                rtl/fsh_u8_to_fp32.sv rtl/fsh_deq.sv
+DEQ_CHK      := dv/chk/fsh_deq_chk.sv
+DEQ_TB       := $(DEQ_DIR)/tb_deq.sv
+DEQ_VECTORS  := $(DEQ_BUILD)/vectors.bin
+
+.PHONY: test-deq
+test-deq:
+	@mkdir -p $(DEQ_BUILD)
+	@echo "deq: writing vectors, seed $(DEQ_GEN_SEED)"
+	@$(PYTHON) $(DEQ_DIR)/deq_vectors.py --seed $(DEQ_GEN_SEED) --out $(DEQ_VECTORS) || \
+	  { echo "FAIL deq: vectors"; exit 1; }
+	@echo "deq: building"
+	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_deq \
+	  -Mdir $(DEQ_BUILD)/obj -o tb_deq $(DEQ_RTL) $(DEQ_CHK) $(DEQ_TB) \
+	  > $(DEQ_BUILD)/build.log 2>&1 || \
+	  { cat $(DEQ_BUILD)/build.log; echo "FAIL deq: build"; exit 1; }
+	@echo "deq: running, seed $(DEQ_SIM_SEED)"
+	@{ $(DEQ_BUILD)/obj/tb_deq $(VLT_RUN) +verilator+seed+$(DEQ_SIM_SEED) +vectors=$(DEQ_VECTORS); \
+	   echo $$? > $(DEQ_BUILD)/run.rc; } 2>&1 | tee $(DEQ_BUILD)/run.log
+	@if [ "$$(cat $(DEQ_BUILD)/run.rc)" != 0 ] || ! grep -q '^PASS deq' $(DEQ_BUILD)/run.log || \
+	    grep -q '^ERROR\|^%Error\|Assertion failed' $(DEQ_BUILD)/run.log; then \
+	  echo "FAIL deq"; exit 1; \
+	fi
+	@rm -f $(DEQ_VECTORS)
+	@echo "PASS deq"

@@ -298,6 +298,7 @@ loaded machine a clean run took 1,861 s (31 minutes).
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 200-cycle latency, out-of-order return, 10% AR stalls (target 0.90) |
+| `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 200,000 (scale, bias) pairs, every INT4 code on every lane, every FP16 and BF16 code, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
 | `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents |
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
