@@ -464,9 +464,10 @@ stalls, bubbles, poisoned or empty pieces and the reset have occurred.
 Lanes at or above D, the other half of an FP32 piece and the lanes of
 poisoned and empty pieces carry no meaning and are not compared.
 
-The vector file takes about 280 MB and is removed after a pass. On a
-machine loaded by other jobs ``make test-deq`` took 92 s (9 s for the
-vectors, 35 s for the build and 40 s for the run of 1.1 million cycles).
+The vector file takes about 280 MB and is removed after a pass, so that it
+is kept only for a failing run. ``make test-deq`` took 109 s and 122 s of
+CPU time on a machine loaded by other jobs (13 s for the vectors, 44 s for
+the build and 50 s for the run of 1.1 million cycles).
 
 Measured coverage
 =================
