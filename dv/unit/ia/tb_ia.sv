@@ -2,6 +2,7 @@
 
 module tb_ia;
   import fsh_pkg::*;
+  import fsh_spec_pkg::*;
 
   parameter int ARRAY_N = 16;
   parameter int D_MAX = 256;
@@ -13,10 +14,19 @@ module tb_ia;
   ) : 1;
   localparam int CHUNK_BITS = 64 * 16;
   localparam int SLOT_ELEMS = (D_MAX + CHUNK_ELEMS - 1) / CHUNK_ELEMS * CHUNK_ELEMS;
-  localparam int LATENCY_K = ia_latency_k(ARRAY_N);
+  localparam int LATENCY_K = spec_latency_k(ARRAY_N);
   localparam int RESET_CYCLES = 5;
   localparam int DRAIN_CYCLES = 400;
   localparam int MAX_ERRORS = 20;
+
+  // Stop the build when the design's K is not the specification's
+  if (LATENCY_K < 0) begin : g_spec_k_missing
+    $error("tb_ia: no specification K for N = %0d, the design's K is %0d", ARRAY_N,
+           ia_latency_k(ARRAY_N));
+  end else if (ia_latency_k(ARRAY_N) != LATENCY_K) begin : g_spec_k_differs
+    $error("tb_ia: the design's K is %0d for N = %0d, the specification's K is %0d",
+           ia_latency_k(ARRAY_N), ARRAY_N, LATENCY_K);
+  end
 
   logic clk = 1'b0;
   logic rst_n;
@@ -444,6 +454,7 @@ module tb_ia;
         int latency;
         int expected;
         rec = samples[next_done];
+        // Add the flatten unit's write delay, because the output buffer is not in this testbench
         latency = cycle - rec.start_cycle + FLAT_WR_DELAY;
         expected = rec.tiles * rec.d + (rec.f - 2) % ARRAY_N + LATENCY_K;
         if (!ia_flat_row_valid) error($sformatf("sample %0d done without its last row", next_done));
@@ -492,8 +503,8 @@ module tb_ia;
     load_vectors(path);
     total_cycles = 0;
     foreach (samples[s]) total_cycles += samples[s].tiles * samples[s].d + samples[s].gap + 40;
-    $display("ia: N=%0d D_MAX=%0d F_MAX=%0d, %0d samples, K=%0d", ARRAY_N, D_MAX, F_MAX,
-             samples.size(), LATENCY_K);
+    $display("ia: N=%0d D_MAX=%0d F_MAX=%0d, %0d samples, specification K=%0d", ARRAY_N, D_MAX,
+             F_MAX, samples.size(), LATENCY_K);
 
     errors = 0;
     cycle = 0;

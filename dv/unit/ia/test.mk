@@ -10,6 +10,7 @@ IA_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mu
             rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
             rtl/fsh_ia_out.sv rtl/fsh_ia.sv
 IA_CHK   := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_ia_chk.sv
+IA_TB    := dv/spec/fsh_spec_pkg.sv $(IA_DIR)/tb_ia.sv
 
 # The C++ of the array is large and the runs are short, so it is compiled
 # without optimization
@@ -36,7 +37,7 @@ test-ia:
 	@$(foreach b,$(IA_BUILDS),set -- $(IA_$(b)_PARAM); \
 	  { $(VERILATOR) $(VLT_FLAGS) $(IA_VLT_FLAGS) --timescale 1ns/1ps --top-module tb_ia \
 	      -GARRAY_N=$$1 -GD_MAX=$$2 -GF_MAX=$$3 -Mdir $(IA_BUILD)/$(b)/obj -o tb_ia \
-	      $(IA_RTL) $(IA_CHK) $(IA_DIR)/tb_ia.sv > $(IA_BUILD)/$(b)/build.log 2>&1; \
+	      $(IA_RTL) $(IA_CHK) $(IA_TB) > $(IA_BUILD)/$(b)/build.log 2>&1; \
 	    echo $$? > $(IA_BUILD)/$(b)/build.rc; } & ) wait
 	@for build in $(IA_BUILDS); do \
 	  if [ "$$(cat $(IA_BUILD)/$$build/build.rc)" != 0 ]; then \
