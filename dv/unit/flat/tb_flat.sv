@@ -2,6 +2,7 @@
 
 module tb_flat_env
   import fsh_pkg::*;
+  import fsh_spec_pkg::*;
 #(
     parameter int ARRAY_N = 16,
     parameter int D_MAX = 256,
@@ -16,10 +17,21 @@ module tb_flat_env
 
   localparam int SLOTS = 2;
   localparam int LANES = OUT_LANES;
-  localparam int ROW_PIPE = ia_latency_k(ARRAY_N) - FLAT_WR_DELAY;
+  localparam int SPEC_K = spec_latency_k(ARRAY_N);
+  // Place the tile rows so that the writes land at the specification's K
+  localparam int ROW_PIPE = SPEC_K - FLAT_WR_DELAY;
   localparam int MAX_ERRORS = 20;
   localparam int DRAIN_CYCLES = 50;
   localparam longint TIMEOUT_CYCLES = 3_000_000;
+
+  // Stop the build when the design's K is not the specification's
+  if (SPEC_K < 0) begin : g_spec_k_missing
+    $error("tb_flat: no specification K for N = %0d, the design's K is %0d", ARRAY_N,
+           ia_latency_k(ARRAY_N));
+  end else if (ia_latency_k(ARRAY_N) != SPEC_K) begin : g_spec_k_differs
+    $error("tb_flat: the design's K is %0d for N = %0d, the specification's K is %0d",
+           ia_latency_k(ARRAY_N), ARRAY_N, SPEC_K);
+  end
 
   // Design under test
   logic spad_ia_start_valid;
@@ -110,6 +122,8 @@ module tb_flat_env
     logic [31:0] pairs[];
     logic [AXI_DATA_W-1:0] row[];
     int slot;
+    int tiles;
+    longint begin_at;
     longint first_row_at;
     longint last_row_at;
     longint done_at;
@@ -239,6 +253,8 @@ module tb_flat_env
   int row_owner[longint];
   int start_ev[longint];
   int dense_owner[longint];
+  longint slot_row_write_at[SLOTS];
+  int latency_checked;
   logic [7:0] dense_index_ev[longint];
   int last_row_owner[longint];
   int done_ev[longint];
@@ -317,6 +333,8 @@ module tb_flat_env
       end
     end
     seq_free_at = begin_at + longint'(tile * s.dim);
+    s.begin_at = begin_at;
+    s.tiles = tile;
     last_row_owner[s.last_row_at] = k;
   endfunction
 
@@ -428,6 +446,26 @@ module tb_flat_env
       if (!ow_flat_sample_ready) begin
         cov_handoff_stall++;
         return;
+      end
+
+      // Last row write at the formula. The start token of a sample that begins
+      // at once sits one cycle before the first step, so count from there.
+      begin
+        longint latency;
+        longint expected;
+        latency = slot_row_write_at[s.slot] - (s.begin_at - 1);
+        expected = longint'(s.tiles) * s.dim + (s.features - 2) % ARRAY_N + SPEC_K;
+        if (latency != expected) begin
+          fail($sformatf(
+               "sample %0d F %0d D %0d: last buffer write after %0d cycles, expected %0d",
+               next_handoff,
+               s.features,
+               s.dim,
+               latency,
+               expected
+               ));
+        end
+        latency_checked++;
       end
       if (flat_ow_sample.slot != 1'(s.slot) || flat_ow_sample.sample.meta != s.meta ||
           flat_ow_sample.sample.stat != s.stat) begin
@@ -580,6 +618,7 @@ module tb_flat_env
       cycle = 0;
       model_busy = '0;
       model_res = 1'b0;
+      slot_row_write_at = '{default: -1};
       model_free = 1'b1;
       rd_block = 1'b0;
       spad_ia_start_valid = 1'b0;
@@ -600,6 +639,14 @@ module tb_flat_env
       end
       check_writes();
       check_reads();
+
+      // Last tile-row write of each slot
+      for (int slot = 0; slot < slots; slot++) begin
+        if ((u_dut.ram_we_q[slot] & ~u_dut.ram_dense_q[slot]) != '0) begin
+          slot_row_write_at[slot] = cycle;
+        end
+      end
+
       row_ev.delete(cycle - FLAT_WR_DELAY);
       row_owner.delete(cycle - FLAT_WR_DELAY);
       dense_owner.delete(cycle - FLAT_WR_DELAY);
@@ -623,6 +670,8 @@ module tb_flat_env
                  NAME, samples.size(), cycle, cov_bf16, cov_dense, cov_last_tile_skipped);
         $display("flat %s: %0d cycles of dense and row writes together, %0d with two slots read",
                  NAME, cov_overlap, cov_two_readers);
+        $display("flat %s: last write of %0d samples at the formula, specification K %0d", NAME,
+                 latency_checked, SPEC_K);
         $display(
             "flat %s: %0d cycles gated on the slot, %0d hand-over stalls, %0d late done tokens",
             NAME, cov_gate_closed, cov_handoff_stall, cov_done_late);
@@ -640,6 +689,7 @@ module tb_flat_env
     string path;
     finished = 1'b0;
     errors = 0;
+    latency_checked = 0;
     array_n = ARRAY_N;
     lanes = LANES;
     slots = SLOTS;
