@@ -2,10 +2,10 @@
 
 module tb_ia_latency_mon
   import fsh_pkg::*;
+  import fsh_spec_pkg::*;
   import tb_top_pkg::*;
 #(
-    parameter int ARRAY_N = DEFAULT_ARRAY_N,
-    parameter int FSH_IA_LATENCY_K = 0
+    parameter int ARRAY_N = DEFAULT_ARRAY_N
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -13,8 +13,19 @@ module tb_ia_latency_mon
     input logic  spad_pool_ready,
     input pvec_t pool_spad_vec,
     input logic  spad_ia_start_valid,
-    input logic  ia_flat_row_valid
+    input logic  buffer_row_write
 );
+
+  localparam int SPEC_K = spec_latency_k(ARRAY_N);
+
+  // Stop the build when the design's K is not the specification's
+  if (SPEC_K < 0) begin : g_spec_k_missing
+    $error("tb_ia_latency_mon: no specification K for N = %0d, the design's K is %0d", ARRAY_N,
+           ia_latency_k(ARRAY_N));
+  end else if (ia_latency_k(ARRAY_N) != SPEC_K) begin : g_spec_k_differs
+    $error("tb_ia_latency_mon: the design's K is %0d for N = %0d, the specification's K is %0d",
+           ia_latency_k(ARRAY_N), ARRAY_N, SPEC_K);
+  end
 
   typedef struct {
     longint     start;
@@ -42,7 +53,7 @@ module tb_ia_latency_mon
   endfunction
 
   function automatic longint latency(int features, int dim);
-    return longint'(tiles(features)) * dim + (features - 2) % ARRAY_N + FSH_IA_LATENCY_K;
+    return longint'(tiles(features)) * dim + (features - 2) % ARRAY_N + SPEC_K;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -64,8 +75,7 @@ module tb_ia_latency_mon
         if (chunks_written[key] == features * ((dim + 63) / 64)) begin
           start_t entry;
           entry.start = cycle;
-          // The buffer write follows the tile row by the flatten unit's write delay
-          entry.due = cycle + latency(features, dim) - FLAT_WR_DELAY;
+          entry.due = cycle + latency(features, dim);
           // The next sample's first tile takes at least DIM_STEP cycles, whatever its job
           entry.quiet_until = entry.due + DIM_STEP - (features - 2) % ARRAY_N - 1;
           entry.features = features;
@@ -80,7 +90,7 @@ module tb_ia_latency_mon
 
       // The last output-buffer write lands exactly at the formula
       if (pending.size() != 0) begin
-        if (cycle == pending[0].due && !ia_flat_row_valid)
+        if (cycle == pending[0].due && !buffer_row_write)
           report_error($sformatf(
                        "interaction latency: job slot %0d sample %0d F %0d D %0d has no output-buffer write %0d cycles after its last pooled vector",
                        pending[0].job,
@@ -91,7 +101,7 @@ module tb_ia_latency_mon
                        ));
 
         // The next sample cannot write before its first tile ends
-        if (cycle > pending[0].due && cycle <= pending[0].quiet_until && ia_flat_row_valid)
+        if (cycle > pending[0].due && cycle <= pending[0].quiet_until && buffer_row_write)
           report_error($sformatf(
                        "interaction latency: job slot %0d sample %0d F %0d D %0d still writing %0d cycles after the formula",
                        pending[0].job,
@@ -109,8 +119,8 @@ module tb_ia_latency_mon
   end
 
   final begin
-    $display("top: interaction latency checked on %0d samples (K %0d)", samples_checked,
-             FSH_IA_LATENCY_K);
+    $display("top: interaction latency checked on %0d samples (specification K %0d)",
+             samples_checked, SPEC_K);
     if (start_token_offsets != 0)
       $display(
           "top: note: %0d sample start tokens were not in the cycle of the completing write",

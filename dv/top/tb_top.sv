@@ -214,10 +214,27 @@ module tb_top
   );
 
 `ifdef FSH_IA_LATENCY_MON
+  // Tile-row writes into the output buffer
+  logic buffer_row_write;
+
+`ifdef FSH_FLAT_RTL
+  assign buffer_row_write = |(u_dut.u_flat.ram_we_q & ~u_dut.u_flat.ram_dense_q);
+`else
+  // A netlist of the flatten unit hides its RAM inputs, so the write is taken
+  // FLAT_WR_DELAY cycles after the tile row, the delay its unit page gives.
+  logic [FLAT_WR_DELAY-1:0] row_valid_delay;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_valid_delay <= '0;
+    else row_valid_delay <= FLAT_WR_DELAY'({row_valid_delay, u_dut.ia_flat_row_valid});
+  end
+
+  assign buffer_row_write = row_valid_delay[FLAT_WR_DELAY-1];
+`endif
+
   // Interaction latency against the formula
   tb_ia_latency_mon #(
-      .ARRAY_N         (ARRAY_N),
-      .FSH_IA_LATENCY_K(ia_latency_k(ARRAY_N))
+      .ARRAY_N(ARRAY_N)
   ) u_ia_latency_mon (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -225,7 +242,7 @@ module tb_top
       .spad_pool_ready    (u_dut.spad_pool_ready),
       .pool_spad_vec      (u_dut.pool_spad_vec),
       .spad_ia_start_valid(u_dut.spad_ia_start_valid),
-      .ia_flat_row_valid  (u_dut.ia_flat_row_valid)
+      .buffer_row_write   (buffer_row_write)
   );
 `endif
 

@@ -13,16 +13,18 @@ TOP_RTL        := $(shell cat $(TOP_FILELIST) 2>/dev/null)
 TOP_AXI_CHK    := dv/chk/fsh_axi_rd_chk.sv dv/chk/fsh_axi_wr_chk.sv dv/chk/fsh_axil_chk.sv
 TOP_UNIT_CHK   := $(foreach c,$(wildcard dv/chk/fsh_*_chk.sv),\
                     $(if $(filter rtl/$(notdir $(c:_chk.sv=.sv)),$(TOP_RTL)),$(c)))
-TOP_TB         := $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR)/tb_axi_wr_mem.sv \
+TOP_TB         := dv/spec/fsh_spec_pkg.sv $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR)/tb_axi_wr_mem.sv \
                   $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
 TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40
 
-# The latency monitor reads documented inter-unit nets of fsh_top; TOP_IA_LATENCY=0 leaves it out.
-# The gather measurement reads the pooling unit's input, so every build carries those nets too.
+# The latency monitor reads documented inter-unit nets of fsh_top and, while fsh_flat is RTL,
+# the write enables of its output buffer. TOP_IA_LATENCY=0 leaves it out. The gather
+# measurement reads the pooling unit's input, so every build carries those nets too.
 TOP_IA_LATENCY ?= 1
-TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON) +define+FSH_PERF_NETS
+TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON) +define+FSH_PERF_NETS \
+                  $(if $(filter rtl/fsh_flat.sv,$(TOP_RTL)),+define+FSH_FLAT_RTL)
 
 # Compile tb_top's C++ at -O1 instead of -Os. Its builds take most of the CPU time of the top-level
 # groups and its runs are short. On the mid build a build takes a third less CPU time at -O1 and a
