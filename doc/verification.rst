@@ -14,6 +14,49 @@ hold the cover points of this plan.
 Coverage is measured on the same tests, with the same seeds, so a coverage
 run is a normal test run with instrumented builds.
 
+Interaction latency
+===================
+
+Every latency check uses the formula of the interface specification
+(Feshie-EMB interface, section Interaction timing) with the specification's
+K, which ``spec_latency_k(N)`` in ``dv/spec/fsh_spec_pkg.sv`` returns. The
+design's own sum of pipeline depths, ``ia_latency_k(N)`` in ``fsh_pkg``, is
+only compared with it. When the two differ, or when the array size has no
+figure in the specification, the build of ``tb_ia``, ``tb_flat`` and
+``tb_top`` stops at elaboration with an error that names both values.
+
+===========  ===================================================================
+Testbench    Cycle compared with the formula
+===========  ===================================================================
+``tb_ia``    the done token of each sample, counted from its start token, plus
+             ``FLAT_WR_DELAY`` for the flatten unit that the testbench lacks
+``tb_flat``  the last tile-row write of each sample into the output buffer,
+             counted from the cycle before the array's first step
+``tb_top``   the last tile-row write of each sample into the output buffer,
+             counted from the write that completes the sample in the scratchpad
+===========  ===================================================================
+
+``tb_flat`` drives its tile rows ``FLAT_WR_DELAY`` cycles ahead of the write
+that the formula asks for, because it plays the array. When ``tb_top`` is
+built with a netlist of ``fsh_flat``, the buffer's write enables cannot be
+seen, so the monitor takes the write ``FLAT_WR_DELAY`` cycles after the tile
+row.
+
+Check against a changed K
+-------------------------
+
+As deliberate test bugs, one copy of the RTL was given one more output
+register stage in ``fsh_ia_out`` with ``IA_OUT_STAGES`` raised from 1 to 2,
+which the testbenches of the previous revision still passed, and a second
+copy only the raised constant. On both copies, ``make test-ia`` and ``make
+test-top-case/small/latency_every_f_n8`` failed at elaboration with "the
+design's K is 43 for N = 16, the specification's K is 42" from ``tb_ia`` and
+"the design's K is 35 for N = 8, the specification's K is 34" from the
+latency monitor. With the elaboration checks also removed from the first
+copy's testbenches, ``make test-ia`` found every sample one cycle late
+("latency 67, expected 66" at F = 10, D = 16) and the top-level case found
+samples "still writing 1 cycles after the formula".
+
 Running coverage
 ================
 
