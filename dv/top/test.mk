@@ -13,8 +13,9 @@ TOP_RTL        := $(shell cat $(TOP_FILELIST) 2>/dev/null)
 TOP_AXI_CHK    := dv/chk/fsh_axi_rd_chk.sv dv/chk/fsh_axi_wr_chk.sv dv/chk/fsh_axil_chk.sv
 TOP_UNIT_CHK   := $(foreach c,$(wildcard dv/chk/fsh_*_chk.sv),\
                     $(if $(filter rtl/$(notdir $(c:_chk.sv=.sv)),$(TOP_RTL)),$(c)))
-TOP_TB         := dv/spec/fsh_spec_pkg.sv $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR)/tb_axi_wr_mem.sv \
-                  $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv $(TOP_DIR)/tb_top.sv
+TOP_TB         := dv/spec/fsh_spec_pkg.sv $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv \
+                  $(TOP_DIR)/tb_axi_wr_mem.sv $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv \
+                  $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
 TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40
