@@ -58,7 +58,10 @@ element and of every tile row, with the row's feature, column group and
 exact pair mask, and the done flag with the last row. ``fml_ia_chk``
 requires the array to match the model in every cycle, including the start
 gate. The model places row i of tile t at (t + 1) D + i + K - 2 cycles after
-the start, so the last pair write, two cycles later, is at L(F, D).
+the start, so the last pair write, two cycles later, is at L(F, D). Every
+harness takes K from the specification's figures in ``fsh_spec_pkg`` and
+never from the design package, and elaboration stops when the design's
+``ia_latency_k`` differs from that figure or the array size has none.
 
 ``fml_ia_top`` holds the array and a scratchpad stand-in that starts a
 sample whenever the gate is open, with any F, and answers every read after

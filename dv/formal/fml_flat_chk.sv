@@ -2,6 +2,7 @@
 
 module fml_flat_chk
   import fsh_pkg::*;
+  import fml_pkg::*;
 #(
     parameter  int ARRAY_N = DEFAULT_ARRAY_N,
     parameter  int D_MAX   = DEFAULT_D_MAX,
@@ -9,9 +10,7 @@ module fml_flat_chk
     localparam int SLOTS   = 2,
     localparam int LINE_W  = $clog2(OUT_SLOT_WORDS / OUT_LANES),
     localparam int POS_W   = $clog2(OUT_SLOT_WORDS) + 1,
-    localparam int GROUPS  = (F_MAX + ARRAY_N - 1) / ARRAY_N,
-    localparam int LAT_MAX = GROUPS * (GROUPS + 1) / 2 * D_MAX + ARRAY_N + ia_latency_k(ARRAY_N),
-    localparam int LAT_W   = $clog2(LAT_MAX + 2),
+    localparam int LAT_W   = $clog2(fml_lat_max(ARRAY_N, D_MAX, F_MAX) + 2),
     localparam int BEATS_W = OUT_BEAT_W + 1
 ) (
     input logic clk,

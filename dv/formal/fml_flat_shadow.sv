@@ -2,6 +2,7 @@
 
 module fml_flat_shadow
   import fsh_pkg::*;
+  import fml_pkg::*;
 #(
     parameter  int ARRAY_N   = DEFAULT_ARRAY_N,
     parameter  int D_MAX     = DEFAULT_D_MAX,
@@ -10,9 +11,7 @@ module fml_flat_shadow
     localparam int LINE_W    = $clog2(OUT_SLOT_WORDS / OUT_LANES),
     localparam int POSITIONS = D_MAX + F_MAX * (F_MAX - 1) / 2,
     localparam int POS_W     = $clog2(OUT_SLOT_WORDS) + 1,
-    localparam int GROUPS    = (F_MAX + ARRAY_N - 1) / ARRAY_N,
-    localparam int LAT_MAX   = GROUPS * (GROUPS + 1) / 2 * D_MAX + ARRAY_N + ia_latency_k(ARRAY_N),
-    localparam int LAT_W     = $clog2(LAT_MAX + 2),
+    localparam int LAT_W     = $clog2(fml_lat_max(ARRAY_N, D_MAX, F_MAX) + 2),
     localparam int BEATS_W   = OUT_BEAT_W + 1
 ) (
     input logic clk,
@@ -98,7 +97,7 @@ module fml_flat_shadow
       tiles  = groups * (groups + 1) / 2 - ((features % ARRAY_N == 1) ? 1 : 0);
       for (int dim = 0; dim < DIMS; dim++) begin
         values[features][dim] = LAT_W'(tiles * (dim + 1) * DIM_STEP + (features - 2) % ARRAY_N +
-                                       ia_latency_k(ARRAY_N));
+                                       fml_latency_k(ARRAY_N));
       end
     end
     return values;
@@ -106,6 +105,8 @@ module fml_flat_shadow
 
   localparam pairs_t PAIRS = pairs_table();
   localparam latency_t LATENCY = latency_table();
+
+  fml_latency_check #(.ARRAY_N(ARRAY_N)) u_latency_check ();
 
   // Beats of a row, FP32 or BF16
   function automatic logic [BEATS_W-1:0] row_beats(logic [POS_W-1:0] elems, logic out_bf16);

@@ -2,15 +2,15 @@
 
 module fml_ia_model
   import fsh_pkg::*;
+  import fml_pkg::*;
 #(
     parameter  int ARRAY_N = DEFAULT_ARRAY_N,
     parameter  int D_MAX   = DEFAULT_D_MAX,
     parameter  int F_MAX   = DEFAULT_F_MAX,
-    localparam int ENTRIES = (ia_latency_k(ARRAY_N) + ARRAY_N) / DIM_STEP + 2 > 4 ? 8 : 4,
+    localparam int ENTRIES = fml_entries(ARRAY_N),
     localparam int ENTRY_W = $clog2(ENTRIES),
     localparam int GROUPS  = (F_MAX + ARRAY_N - 1) / ARRAY_N,
-    localparam int LAT_MAX = GROUPS * (GROUPS + 1) / 2 * D_MAX + ARRAY_N + ia_latency_k(ARRAY_N),
-    localparam int LAT_W   = $clog2(LAT_MAX + 2)
+    localparam int LAT_W   = $clog2(fml_lat_max(ARRAY_N, D_MAX, F_MAX) + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +47,9 @@ module fml_ia_model
       IA_RD_CAPTURE_STAGES + IA_COL_READ_OFFSET + IA_FEED_STAGES;
 
   // Sample start to row 0 of tile 0, less D
-  localparam int ROW_AT = ia_latency_k(ARRAY_N) - FLAT_WR_DELAY;
+  localparam int ROW_AT = fml_latency_k(ARRAY_N) - FLAT_WR_DELAY;
+
+  fml_latency_check #(.ARRAY_N(ARRAY_N)) u_latency_check ();
 
   `include "fml_ia_time.svh"
 

@@ -1,6 +1,7 @@
 // Interaction schedule of one sample
 
-// The including module defines ARRAY_N, D_MAX, F_MAX and GROUPS.
+// The including module defines ARRAY_N, D_MAX, F_MAX and GROUPS and imports
+// fsh_pkg and fml_pkg.
 
 typedef struct packed {
   logic              valid;
@@ -107,11 +108,11 @@ endfunction
 // Cycle after the start of the sample's last row
 function automatic int fml_last_row(logic [FEAT_W-1:0] last_feature, logic [DIM_W-1:0] dim);
   return fml_tiles(last_feature) * fml_dim(dim) + ((int'(last_feature) - 1) & (ARRAY_N - 1)) +
-      ia_latency_k(ARRAY_N) - FLAT_WR_DELAY;
+      fml_latency_k(ARRAY_N) - FLAT_WR_DELAY;
 endfunction
 
 // Cycle after the start in which the sample's last tile has left
 function automatic int fml_busy_end(logic [FEAT_W-1:0] last_feature, logic [DIM_W-1:0] dim);
-  return fml_tiles(last_feature) * fml_dim(dim) + ARRAY_N - 1 + ia_latency_k(ARRAY_N) -
+  return fml_tiles(last_feature) * fml_dim(dim) + ARRAY_N - 1 + fml_latency_k(ARRAY_N) -
       FLAT_WR_DELAY;
 endfunction

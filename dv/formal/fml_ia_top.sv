@@ -2,6 +2,7 @@
 
 module fml_ia_top
   import fsh_pkg::*;
+  import fml_pkg::*;
 #(
     parameter int ARRAY_N = 2,
     parameter int D_MAX = 16,
@@ -101,10 +102,9 @@ module fml_ia_top
   // Invariants that make the induction close. Each register of the array's
   // control path is tied to the schedule of the sample that owns it.
   localparam int GROUPS = (F_MAX + ARRAY_N - 1) / ARRAY_N;
-  localparam int ENTRIES = (ia_latency_k(ARRAY_N) + ARRAY_N) / DIM_STEP + 2 > 4 ? 8 : 4;
+  localparam int ENTRIES = fml_entries(ARRAY_N);
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int LAT_MAX = GROUPS * (GROUPS + 1) / 2 * D_MAX + ARRAY_N + ia_latency_k(ARRAY_N);
-  localparam int LAT_W = $clog2(LAT_MAX + 2);
+  localparam int LAT_W = $clog2(fml_lat_max(ARRAY_N, D_MAX, F_MAX) + 2);
   localparam int STAGE_FEED = IA_RD_REQ_STAGES + SPAD_RD_LAT + IA_RD_CAPTURE_STAGES +
       IA_COL_READ_OFFSET + IA_FEED_STAGES;
   localparam int DRAIN_DELAY = IA_PE_INPUT_STAGES - 1 + BF16_MUL_STAGES + FP_ADD_STAGES;

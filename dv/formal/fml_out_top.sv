@@ -2,6 +2,7 @@
 
 module fml_out_top
   import fsh_pkg::*;
+  import fml_pkg::*;
 #(
     parameter  int ARRAY_N    = 2,
     parameter  int D_MAX      = 16,
@@ -316,15 +317,14 @@ module fml_out_top
   // writer and the checker's records to the schedule of the samples in
   // flight.
   localparam int GROUPS = (F_MAX + ARRAY_N - 1) / ARRAY_N;
-  localparam int ENTRIES = (ia_latency_k(ARRAY_N) + ARRAY_N) / DIM_STEP + 2 > 4 ? 8 : 4;
+  localparam int ENTRIES = fml_entries(ARRAY_N);
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int LAT_MAX = GROUPS * (GROUPS + 1) / 2 * D_MAX + ARRAY_N + ia_latency_k(ARRAY_N);
-  localparam int LAT_W = $clog2(LAT_MAX + 2);
+  localparam int LAT_W = $clog2(fml_lat_max(ARRAY_N, D_MAX, F_MAX) + 2);
   localparam int POS_W = $clog2(OUT_SLOT_WORDS) + 1;
   localparam int POSITIONS = D_MAX + F_MAX * (F_MAX - 1) / 2;
   localparam int STREAM_AT = IA_START_DELAY + IA_RD_REQ_STAGES + SPAD_RD_LAT +
       IA_RD_CAPTURE_STAGES + IA_COL_READ_OFFSET + IA_FEED_STAGES;
-  localparam int ROW_AT = ia_latency_k(ARRAY_N) - FLAT_WR_DELAY;
+  localparam int ROW_AT = fml_latency_k(ARRAY_N) - FLAT_WR_DELAY;
   localparam logic [1:0] SLOT_FREE = 2'd0;
   localparam logic [1:0] SLOT_FILLING = 2'd1;
   localparam logic [1:0] SLOT_FULL = 2'd2;
@@ -353,7 +353,7 @@ module fml_out_top
           automatic int tile = j / ARRAY_N - i / ARRAY_N;
           for (int group = 0; group < i / ARRAY_N; group++) tile += groups - group;
           values[features][i][j] =
-              LAT_W'((tile + 1) * DIM_STEP + i % ARRAY_N + ia_latency_k(ARRAY_N));
+              LAT_W'((tile + 1) * DIM_STEP + i % ARRAY_N + fml_latency_k(ARRAY_N));
         end
       end
     end
