@@ -4,16 +4,17 @@ Formal proofs
 
 Five properties of the engine are proved with SymbiYosys at small sizes: a
 2 by 2 interaction array, D of 16, F from 2 to 6 and four row-burst IDs a
-read port. Each property is written twice, as immediate assertions in a
-checker that the proofs use and as concurrent SVA that Verilator runs, and
-the same checkers also run in random Verilator simulations of the proof
-harnesses.
+read port. Each checker states its properties twice over one set of
+records, as immediate assertions that the proofs use and as concurrent SVA
+of the same names that only Verilator compiles. The checkers also run in
+random Verilator simulations of the proof harnesses.
 
 You run everything with ``make formal``. The proofs run side by side, each
 in its own folder under ``build/formal``, followed by three Verilator runs.
 The target prints a table with one line per property and fails when a proof
-fails, errors, times out or is undecided, when a run fails, or when an
-assertion named in the table no longer exists. It needs Yosys with
+fails, errors, times out or is undecided, when a run fails, or when a
+property named in the table has lost its immediate or its concurrent form in
+the proof's checker. It needs Yosys with
 ``read_slang``, SymbiYosys, Bitwuzla and Verilator.
 
 Properties
@@ -157,16 +158,18 @@ fml_rob.sby slot_order``, which then builds its own model.
 Simulation
 ==========
 
-Each checker has a concurrent twin.
+In simulation each checker evaluates every property in both forms, and
+both forms read the same records, so they cannot disagree on what is
+expected.
 
-==================  ======================  ======================================
-Checker             SVA twin                Binds to or reads
-==================  ======================  ======================================
-``fml_ia_chk``      ``fml_ia_sva``          ``fsh_ia``
-``fml_flat_chk``    ``fml_flat_sva``        ``fsh_flat``
-``fml_id_chk``      ``fml_id_sva``          the AXI read ports
-``fml_rob_chk``     ``fml_rob_sva``         bag tokens, row requests and pieces
-==================  ======================  ======================================
+==================  ======================================
+Checker             Binds to or reads
+==================  ======================================
+``fml_ia_chk``      ``fsh_ia``
+``fml_flat_chk``    ``fsh_flat``
+``fml_id_chk``      the AXI read ports
+``fml_rob_chk``     bag tokens, row requests and pieces
+==================  ======================================
 
 ``tb_fml_out`` runs 40,000 cycles with rates that change every 1,500
 cycles, once at the proof size, where it also runs both proof harnesses
@@ -176,8 +179,8 @@ starts in the first cycle of the gate, waits for a slot and hand-over
 stalls. ``tb_fml_rob`` runs the issuer and the full-size reorder buffer with
 two ports and four IDs for 30,000 cycles, together with both proof
 harnesses, and fails unless rows after the first of their bag, page splits
-and cycles without a free ID were seen. The ``fml_rob`` checkers rely on the
-request number in the weight field, so they run only with the stand-in.
+and cycles without a free ID were seen. The release-order checker relies on
+the request number in the weight field, so it runs only with the stand-in.
 
 Limits
 ======

@@ -1,4 +1,4 @@
-// Output buffer proofs
+// Output buffer checks
 
 module fml_flat_chk
   import fsh_pkg::*;
@@ -270,7 +270,7 @@ module fml_flat_chk
     end
   end
 
-  always_comb begin
+  always_comb begin : immediate
     if (rst_n) begin
       // Pairs in place
       if (row_valid) begin
@@ -327,6 +327,108 @@ module fml_flat_chk
       end
     end
   end
+
+`ifndef FORMAL
+  // Same properties in concurrent form for simulation
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Pairs in place
+  a_pair_lane :
+  assert property (row_valid |-> lane_pair_ok == '1)
+  else $error("fml_flat_chk: row %0d lane outside i < j < F, lanes %b", row_i, lane_pair_ok);
+
+  a_pair_owner :
+  assert property (row_valid |-> slot_state[row_slot] == SLOT_FILLING)
+  else $error("fml_flat_chk: row %0d written into slot %0d, which is not filling", row_i, row_slot);
+
+  a_pair_dense_index :
+  assert property (dense_valid |->
+      POS_W'(dense_index) < slot_dim[dense_owner] && slot_state[dense_owner] == SLOT_FILLING)
+  else $error("fml_flat_chk: dense element %0d outside D or its slot", dense_index);
+
+  a_pair_no_clash :
+  assert property ((expect_row & expect_dense) == '0)
+  else $error("fml_flat_chk: row and dense element due in the same lane");
+
+  a_pair_write_set :
+  assert property (buffer_write == (expect_row | expect_dense))
+  else
+    $error(
+        "fml_flat_chk: buffer writes %h, expected rows %h and dense %h",
+        buffer_write,
+        expect_row,
+        expect_dense
+    );
+
+  a_pair_write_kind :
+  assert property ((buffer_write & ram_dense_q) == expect_dense)
+  else $error("fml_flat_chk: dense flags %h, expected %h", buffer_write & ram_dense_q, expect_dense);
+
+  a_pair_write_line :
+  assert property ((buffer_write & ~line_ok) == '0)
+  else $error("fml_flat_chk: buffer write to the wrong line, lanes %h", buffer_write & ~line_ok);
+
+  a_pair_write_data :
+  assert property ((buffer_write & ~data_ok) == '0)
+  else $error("fml_flat_chk: buffer write with the wrong data, lanes %h", buffer_write & ~data_ok);
+
+  a_pair_once :
+  assert property (write_twice == '0 && write_outside == '0)
+  else $error("fml_flat_chk: position written twice or outside the row");
+
+  // Latency of the last write
+  a_latency :
+  assert property (latency_ok == '1)
+  else $error("fml_flat_chk: row of slot %0d complete off the latency formula", latency_ok);
+
+  // Slots written only between reservation and completion
+  a_slot_start_free :
+  assert property (spad_ia_start_valid |-> slot_state[start_slot] == SLOT_FREE)
+  else $error("fml_flat_chk: sample started into slot %0d before it was read out", start_slot);
+
+  a_slot_free_level :
+  assert property (settled_q |-> flat_spad_slot_free == (slot_state[start_slot] == SLOT_FREE))
+  else $error("fml_flat_chk: slot free level %0b for slot %0d", flat_spad_slot_free, start_slot);
+
+  a_slot_write_filling :
+  assert property (write_idle == '0)
+  else $error("fml_flat_chk: write into a slot that is not filling");
+
+  a_slot_handover_prompt :
+  assert property (slot_state[handover_slot] == SLOT_FULL |->
+      flat_ow_sample_valid && flat_ow_sample.slot == handover_slot)
+  else $error("fml_flat_chk: full slot %0d not offered to the writer", handover_slot);
+
+  a_slot_handover_full :
+  assert property (flat_ow_sample_valid |->
+      flat_ow_sample.slot == handover_slot && slot_state[handover_slot] == SLOT_FULL &&
+      FEAT_CNT_W'(flat_ow_sample.sample.meta.last_feature) + FEAT_CNT_W'(1) ==
+      slot_features[handover_slot])
+  else $error("fml_flat_chk: slot %0d offered before its row is complete", flat_ow_sample.slot);
+
+  a_slot_read_handed :
+  assert property (ow_flat_rd_valid |->
+      slot_state[ow_flat_rd_slot] == SLOT_HANDED &&
+      BEATS_W'(ow_flat_rd_beat) == slot_beats_asked[ow_flat_rd_slot] &&
+      slot_beats_asked[ow_flat_rd_slot] < slot_beats[ow_flat_rd_slot])
+  else
+    $error(
+        "fml_flat_chk: read of slot %0d beat %0d out of order", ow_flat_rd_slot, ow_flat_rd_beat
+    );
+
+  a_slot_read_back :
+  assert property (flat_ow_rd_valid |-> slot_beats_back[read_slot] < slot_beats_asked[read_slot])
+  else $error("fml_flat_chk: read response with no read");
+
+  a_slot_free_read_out :
+  assert property (ow_flat_free_valid |->
+      slot_state[ow_flat_free_slot] == SLOT_HANDED &&
+      slot_beats_back[ow_flat_free_slot] == slot_beats[ow_flat_free_slot])
+  else $error("fml_flat_chk: slot %0d freed before every beat was read", ow_flat_free_slot);
+`endif
 
 endmodule
 

@@ -1,4 +1,4 @@
-// Interaction array timing proofs
+// Interaction array timing checks
 
 module fml_ia_chk
   import fsh_pkg::*;
@@ -65,7 +65,7 @@ module fml_ia_chk
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  always_comb begin
+  always_comb begin : immediate
     if (rst_n) begin
       // Start gate and stream start at their cycles
       a_ia_gate : assert (ia_spad_start_ready == gate);
@@ -84,6 +84,52 @@ module fml_ia_chk
       end
     end
   end
+
+`ifndef FORMAL
+  // Same properties in concurrent form for simulation
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Start gate and stream start at their cycles
+  a_ia_gate :
+  assert property (ia_spad_start_ready == gate)
+  else $error("fml_ia_chk: start gate %0b, schedule says %0b", ia_spad_start_ready, gate);
+
+  a_ia_stream :
+  assert property (ia_flat_start_valid == stream_start && ia_flat_dense_valid == dense_valid)
+  else $error("fml_ia_chk: stream start or dense element off its cycle");
+
+  a_ia_dense_index :
+  assert property (dense_valid |-> ia_flat_dense_index == dense_index)
+  else $error("fml_ia_chk: dense index %0d, expected %0d", ia_flat_dense_index, dense_index);
+
+  // Every tile row at its cycle, exact masks, done with the last row
+  a_ia_row :
+  assert property (ia_flat_row_valid == row_valid && ia_flat_done_valid == done && !overlap)
+  else
+    $error(
+        "fml_ia_chk: row valid %0b or done %0b off the schedule",
+        ia_flat_row_valid,
+        ia_flat_done_valid
+    );
+
+  a_ia_row_pairs :
+  assert property (row_valid |->
+      ia_flat_row_feature == row_feature && ia_flat_row_col == row_col &&
+      ia_flat_row_mask == row_mask)
+  else
+    $error(
+        "fml_ia_chk: row %0d column %0d mask %b, expected row %0d column %0d mask %b",
+        ia_flat_row_feature,
+        ia_flat_row_col,
+        ia_flat_row_mask,
+        row_feature,
+        row_col,
+        row_mask
+    );
+`endif
 
 endmodule
 

@@ -1,4 +1,4 @@
-// Read ID proofs
+// Read ID checks
 
 module fml_id_chk
   import fsh_pkg::*;
@@ -60,11 +60,30 @@ module fml_id_chk
     end
   end
 
-  always_comb begin
+  always_comb begin : immediate
     if (rst_n) begin
       a_id_not_live : assert (id_ok == '1);
       a_id_burst : assert (burst_ok == '1);
     end
   end
+
+`ifndef FORMAL
+  // Same properties in concurrent form for simulation
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_id_not_live :
+  assert property (id_ok == '1)
+  else
+    $error(
+        "fml_id_chk: live or out-of-range row ID reissued, ports %b, IDs %h", ~id_ok, m_axi_rd_arid
+    );
+
+  a_id_burst :
+  assert property (burst_ok == '1)
+  else $error("fml_id_chk: row burst crosses a page or is too long, ports %b", ~burst_ok);
+`endif
 
 endmodule

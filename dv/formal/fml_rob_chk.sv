@@ -1,4 +1,4 @@
-// Reorder buffer release proofs
+// Reorder buffer release checks
 
 module fml_rob_chk
   import fsh_pkg::*;
@@ -100,7 +100,7 @@ module fml_rob_chk
   end
 
   // Every piece is of an open bag, its rows once each and in index-list order
-  always_comb begin
+  always_comb begin : immediate
     if (rst_n) begin
       if (row_in) begin
         a_rob_tag : assert (idx_issue_row.weight == rows_asked_q);
@@ -121,5 +121,45 @@ module fml_rob_chk
       end
     end
   end
+
+`ifndef FORMAL
+  // Same properties in concurrent form for simulation
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Every piece is of an open bag, its rows once each and in index-list order
+  a_rob_tag :
+  assert property (row_in |-> idx_issue_row.weight == rows_asked_q)
+  else $error("fml_rob_chk: row request tag %0d, expected %0d", idx_issue_row.weight, rows_asked_q);
+
+  a_rob_room :
+  assert property (bag_in |-> slot_in < BAGS)
+  else $error("fml_rob_chk: more than %0d bags open", BAGS);
+
+  a_rob_bag :
+  assert property (take |->
+      hit != '0 && (hit & (hit - 1'b1)) == '0 && rob_deq_piece.ctl.fmt == owner.fmt &&
+      rob_deq_piece.ctl.empty == (owner.rows == '0))
+  else
+    $error(
+        "fml_rob_chk: piece of sample %0d feature %0d matches no open bag",
+        rob_deq_piece.ctl.meta.sample,
+        rob_deq_piece.ctl.feature
+    );
+
+  a_rob_row_order :
+  assert property (take && owner.rows != '0 |->
+      rob_deq_piece.ctl.weight == owner.first_tag + TAG_W'(owner.next) &&
+      rob_deq_piece.ctl.first_row == (owner.next == '0) &&
+      rob_deq_piece.ctl.last_row == (owner.next + 8'd1 == owner.rows))
+  else
+    $error(
+        "fml_rob_chk: row %0d released, expected row %0d of the bag",
+        rob_deq_piece.ctl.weight,
+        owner.first_tag + TAG_W'(owner.next)
+    );
+`endif
 
 endmodule

@@ -13,8 +13,13 @@ FML_DEPTH_ia    := proved
 FML_DEPTH_out   := proved
 FML_DEPTH_id    := proved
 FML_DEPTH_rob   := proved
+FML_CHK_ia      := fml_ia_chk
+FML_CHK_out     := fml_flat_chk
+FML_CHK_id      := fml_id_chk
+FML_CHK_rob     := fml_rob_chk
 
-# Properties: proof, requirement, assertion labels
+# Properties: proof, requirement, assertion labels. Each label must name an
+# immediate and a concurrent assertion in the proof's checker.
 FML_PROPERTIES := \
   "rob|1 rows once, in order|a_rob_tag a_rob_room a_rob_bag a_rob_row_order" \
   "id|2 live ID not reissued|a_id_not_live a_id_burst" \
@@ -29,14 +34,14 @@ FML_OUT_RTL := rtl/fsh_pkg.sv dv/spec/fsh_spec_pkg.sv rtl/fsh_fifo.sv rtl/fsh_fp
                rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
                rtl/fsh_ia_out.sv rtl/fsh_ia.sv rtl/fsh_ram_sp.sv rtl/fsh_bf16_to_fp32.sv \
                rtl/fsh_fp32_to_bf16.sv rtl/fsh_flat.sv
-FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_pkg.sv fml_latency_check.sv fml_ia_model.sv fml_spad_stub.sv fml_flat_shadow.sv \
-               fml_flat_chk.sv fml_flat_sva.sv fml_ia_chk.sv fml_ia_sva.sv fml_ia_top.sv \
-               fml_out_top.sv tb_fml_out.sv)
+FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_pkg.sv fml_latency_check.sv \
+               fml_ia_model.sv fml_spad_stub.sv fml_flat_shadow.sv fml_flat_chk.sv fml_ia_chk.sv \
+               fml_ia_top.sv fml_out_top.sv tb_fml_out.sv)
 FML_ROB_RTL := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_rr_arb.sv \
                rtl/fsh_ram_1r1w.sv rtl/fsh_issue.sv rtl/fsh_rob_rport.sv rtl/fsh_rob_bagq.sv \
                rtl/fsh_rob_win.sv rtl/fsh_rob.sv
-FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_rd_mem.sv fml_id_chk.sv fml_id_sva.sv fml_rob_chk.sv \
-               fml_rob_sva.sv fml_id_top.sv fml_rob_top.sv tb_fml_rob.sv)
+FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_rd_mem.sv fml_id_chk.sv fml_rob_chk.sv \
+               fml_id_top.sv fml_rob_top.sv tb_fml_rob.sv)
 
 # Random runs: top, parameters, sources. The n2 run is the proof size and
 # also runs the proof harnesses with their strengthening invariants.
@@ -61,11 +66,16 @@ formal: formal-proofs formal-sims
 	  status=$$(cut -d' ' -f1 $(FML_BUILD)/$$proof/status 2>/dev/null); \
 	  seconds=$$(cut -d' ' -f3 $(FML_BUILD)/$$proof/status 2>/dev/null); \
 	  [ "$$(cat $(FML_BUILD)/$$proof.rc 2>/dev/null)" = 0 ] || status=$${status:-ERROR}; \
+	  case $$proof in ia) depth=$(FML_DEPTH_ia); chk=$(FML_CHK_ia);; \
+	    out) depth=$(FML_DEPTH_out); chk=$(FML_CHK_out);; \
+	    id) depth=$(FML_DEPTH_id); chk=$(FML_CHK_id);; \
+	    rob) depth=$(FML_DEPTH_rob); chk=$(FML_CHK_rob);; *) depth="?"; chk=none;; esac; \
+	  text=$$(tr -s '[:space:]' ' ' 2>/dev/null < $(FML_DIR)/$$chk.sv); \
+	  [ -n "$$asserts" ] || status=MISSING; \
 	  for label in $$asserts; do \
-	    grep -q "$$label :" $(FML_DIR)/fml_*_chk.sv || status=MISSING; \
+	    case "$$text" in *"$$label : assert ("*) ;; *) status=MISSING;; esac; \
+	    case "$$text" in *"$$label : assert property ("*) ;; *) status=MISSING;; esac; \
 	  done; \
-	  case $$proof in ia) depth=$(FML_DEPTH_ia);; out) depth=$(FML_DEPTH_out);; \
-	    id) depth=$(FML_DEPTH_id);; rob) depth=$(FML_DEPTH_rob);; *) depth="?";; esac; \
 	  [ "$$status" = PASS ] || depth="-"; \
 	  time=$${seconds:+$${seconds}s}; \
 	  printf "%-26s %-5s %-17s %-7s %-7s %s\n" "$$name" $$proof "$(FML_ENGINE)" \

@@ -75,37 +75,6 @@ module tb_fml_rob;
       .any_rresp     (any_rresp)
   );
 
-  // Concurrent forms on the issuer and reorder buffer chain
-  fml_id_sva #(
-      .NUM_RD_PORTS(P),
-      .IDS_PER_PORT(IDS)
-  ) u_id_sva (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .m_axi_rd_arvalid(u_rob.m_axi_rd_arvalid),
-      .m_axi_rd_arready(any_arready),
-      .m_axi_rd_araddr (u_rob.m_axi_rd_araddr),
-      .m_axi_rd_arid   (u_rob.m_axi_rd_arid),
-      .m_axi_rd_arlen  (u_rob.m_axi_rd_arlen),
-      .m_axi_rd_rvalid (u_rob.m_axi_rd_rvalid),
-      .m_axi_rd_rid    (u_rob.m_axi_rd_rid),
-      .m_axi_rd_rlast  (u_rob.m_axi_rd_rlast)
-  );
-
-  fml_rob_sva u_rob_sva (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .idx_rob_bag_valid  (u_rob.idx_rob_bag_valid),
-      .rob_idx_bag_ready  (u_rob.rob_idx_bag_ready),
-      .idx_rob_bag        (u_rob.idx_rob_bag),
-      .idx_issue_row_valid(u_rob.idx_issue_row_valid),
-      .issue_idx_row_ready(u_rob.issue_idx_row_ready),
-      .idx_issue_row      (u_rob.idx_issue_row),
-      .rob_deq_valid      (u_rob.rob_deq_valid),
-      .rob_deq_piece      (u_rob.rob_deq_piece),
-      .pool_pipe_en       (u_rob.pool_pipe_en)
-  );
-
   // Coverage of the chain
   int rows;
   int second_rows;
