@@ -67,7 +67,7 @@ module fml_flat_chk
     row_base_t values;
     for (int i = 0; i < F_MAX; i++) begin
       for (int features = 0; features <= F_MAX; features++) begin
-        values[i][features] = POS_W'(i * features - i * (i + 1) / 2 - i - 1);
+        values[i][features] = POS_W'(fml_row_base(i, features));
       end
     end
     return values;

@@ -358,15 +358,9 @@ module fml_ia_top
     end
   end
 
-`ifdef FORMAL
-  // Hold reset in the first cycle only
-  logic fml_first_q = 1'b1;
-
-  always_ff @(posedge clk) fml_first_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_n == !fml_first_q);
-  end
-`endif
+  fml_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
 endmodule

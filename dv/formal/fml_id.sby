@@ -7,7 +7,7 @@ timeout 400
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top fml_id_top fsh_pkg.sv fsh_fifo.sv fsh_skid.sv fsh_rr_arb.sv fsh_ram_1r1w.sv fsh_issue.sv fsh_rob_rport.sv fml_rd_mem.sv fml_id_chk.sv fml_id_top.sv
+read_slang -D FORMAL --top fml_id_top fsh_pkg.sv fsh_fifo.sv fsh_skid.sv fsh_rr_arb.sv fsh_ram_1r1w.sv fsh_issue.sv fsh_rob_rport.sv fml_rd_mem.sv fml_id_chk.sv fml_reset.sv fml_id_top.sv
 prep -top fml_id_top
 
 [files]
@@ -20,4 +20,5 @@ prep -top fml_id_top
 ../../rtl/fsh_rob_rport.sv
 fml_rd_mem.sv
 fml_id_chk.sv
+fml_reset.sv
 fml_id_top.sv

@@ -364,7 +364,7 @@ module fml_out_top
     row_base_t values;
     for (int i = 0; i < F_MAX; i++) begin
       for (int features = 0; features <= F_MAX; features++) begin
-        values[i][features] = POS_W'(i * features - i * (i + 1) / 2 - i - 1);
+        values[i][features] = POS_W'(fml_row_base(i, features));
       end
     end
     return values;
@@ -737,15 +737,9 @@ module fml_out_top
     end
   end
 
-`ifdef FORMAL
-  // Hold reset in the first cycle only
-  logic fml_first_q = 1'b1;
-
-  always_ff @(posedge clk) fml_first_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_n == !fml_first_q);
-  end
-`endif
+  fml_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
 endmodule

@@ -21,4 +21,9 @@ package fml_pkg;
     return groups * (groups + 1) / 2 * d_max + array_n + fml_latency_k(array_n);
   endfunction
 
+  // Position of pair (i, j) of F features less j and the first pair position
+  function automatic int fml_row_base(int i, int features);
+    return i * features - i * (i + 1) / 2 - i - 1;
+  endfunction
+
 endpackage

@@ -77,7 +77,7 @@ assert sorted(sby_text.split()) == sorted(list(groups.values()) + ["check"]), "t
 # Find the lines of the assertions under each title
 lines = open("fml_rob_top.sv").read().splitlines()
 start = next(i for i, l in enumerate(lines) if "Invariants that make the induction close" in l)
-end = next(i for i, l in enumerate(lines) if l.startswith("`ifdef FORMAL") and i > start)
+end = next(i for i, l in enumerate(lines) if l.startswith("endmodule") and i > start)
 title, prev_comment, found = None, False, {}
 for number, line in enumerate(lines[start:end], start + 1):
     text = line.strip()
@@ -123,6 +123,7 @@ if os.environ.get("FML_ROB_MODEL"):
 fml_rd_mem.sv
 fml_id_chk.sv
 fml_rob_chk.sv
+fml_reset.sv
 fml_rob_top.sv
 
 # Row table, data store and bag queue at 16, 64 and 8 entries

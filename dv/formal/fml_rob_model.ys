@@ -1,6 +1,6 @@
 # Release-order proof model
 
-read_slang -D FORMAL --top fml_rob_top fsh_pkg.sv fsh_fifo.sv fsh_skid.sv fsh_rr_arb.sv fsh_ram_1r1w.sv fsh_issue.sv fsh_rob_rport.sv fsh_rob_bagq.sv fsh_rob_win.sv fsh_rob.sv fml_rd_mem.sv fml_id_chk.sv fml_rob_chk.sv fml_rob_top.sv
+read_slang -D FORMAL --top fml_rob_top fsh_pkg.sv fsh_fifo.sv fsh_skid.sv fsh_rr_arb.sv fsh_ram_1r1w.sv fsh_issue.sv fsh_rob_rport.sv fsh_rob_bagq.sv fsh_rob_win.sv fsh_rob.sv fml_rd_mem.sv fml_id_chk.sv fml_rob_chk.sv fml_reset.sv fml_rob_top.sv
 prep -top fml_rob_top
 chformal -remove a:src=fml_id_chk.sv:*
 

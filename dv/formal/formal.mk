@@ -34,13 +34,13 @@ FML_OUT_RTL := rtl/fsh_pkg.sv dv/spec/fsh_spec_pkg.sv rtl/fsh_fifo.sv rtl/fsh_fp
                rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
                rtl/fsh_ia_out.sv rtl/fsh_ia.sv rtl/fsh_ram_sp.sv rtl/fsh_bf16_to_fp32.sv \
                rtl/fsh_fp32_to_bf16.sv rtl/fsh_flat.sv
-FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_pkg.sv fml_latency_check.sv \
+FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_pkg.sv fml_latency_check.sv fml_reset.sv \
                fml_ia_model.sv fml_spad_stub.sv fml_flat_shadow.sv fml_flat_chk.sv fml_ia_chk.sv \
                fml_ia_top.sv fml_out_top.sv tb_fml_out.sv)
 FML_ROB_RTL := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_rr_arb.sv \
                rtl/fsh_ram_1r1w.sv rtl/fsh_issue.sv rtl/fsh_rob_rport.sv rtl/fsh_rob_bagq.sv \
                rtl/fsh_rob_win.sv rtl/fsh_rob.sv
-FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_rd_mem.sv fml_id_chk.sv fml_rob_chk.sv \
+FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_reset.sv fml_rd_mem.sv fml_id_chk.sv fml_rob_chk.sv \
                fml_id_top.sv fml_rob_top.sv tb_fml_rob.sv)
 
 # Random runs: top, parameters, sources. The n2 run is the proof size and
