@@ -52,7 +52,8 @@ wait
 # Collect the results, keeping the first failure and its summary
 result=PASS
 code=0
-total=$(($(date +%s) - started))
+wall=$(($(date +%s) - started))
+total=0
 for task in $tasks; do
   rc=$(cat "${dir}_$task.rc" 2> /dev/null || echo 1)
   status=$(cut -d' ' -f1 "${dir}_$task/status" 2> /dev/null)
@@ -74,7 +75,8 @@ for task in $tasks; do
   fi
 done
 
-# Write one status line for all tasks, in the form sby writes it
-echo "$result $code $total" > "$dir/status"
-echo "fml_rob: $result, $(echo $tasks | wc -w) tasks, ${total}s"
+# Write one status line for all tasks, in the form sby writes it, with the
+# wall time from the model build to the last task
+echo "$result $code $wall" > "$dir/status"
+echo "fml_rob: $result, $(echo $tasks | wc -w) tasks, ${wall}s wall time, ${total}s in the tasks"
 [ $result = PASS ]
