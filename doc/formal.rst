@@ -26,27 +26,30 @@ strengthening invariants in the harnesses.
 ===  =============================  ============  ==========================  ==========  ==========
 #    Property                       Harness       Sizes                       Depth       Time
 ===  =============================  ============  ==========================  ==========  ==========
-1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      22 min
+1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      9 min
      order within its bag                         entries, up to 3 rows a                 in 24 tasks
                                                   bag
-2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      5 s
+2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      3 s
      reissued
-3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
+3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      50 s, 36 s
      once, at its flattened index   fml_out_top
-4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
+4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      50 s, 36 s
      lands L(F, D) cycles after     fml_out_top
      the sample start
-5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      40 s
+5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      36 s
      between the completion of
      its row and its free
 ===  =============================  ============  ==========================  ==========  ==========
 
 The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times
-from ``make formal`` on a loaded eight-core machine, and the time of the
-release order is the sum of its tasks. The proofs run side by side and the
-release-order tasks two at a time (``FML_ROB_JOBS``), so the release-order
-proof sets the length of ``make formal``. Run one task at a time, it took 26
-minutes of wall time and 23 minutes of CPU together with its Verilator run.
+from ``make formal`` with the default two release-order tasks at a time
+(``FML_ROB_JOBS``), held to three cores of a loaded eight-core machine. The
+release-order time runs from its model build to the end of its last task,
+and its 24 tasks took 12 minutes together. The proofs run side by side, so
+the release-order proof sets the length of ``make formal``, which took 10
+minutes with its Verilator runs. Run one task at a time, the release-order
+proof took 26 minutes of wall time and 23 minutes of CPU together with its
+Verilator run.
 
 Interaction array and output buffer
 ===================================
