@@ -4,16 +4,17 @@ Formal proofs
 
 Five properties of the engine are proved with SymbiYosys at small sizes: a
 2 by 2 interaction array, D of 16, F from 2 to 6 and four row-burst IDs a
-read port. Each property is written twice, as immediate assertions in a
-checker that the proofs use and as concurrent SVA that Verilator runs, and
-the same checkers also run in random Verilator simulations of the proof
-harnesses.
+read port. Each checker states its properties twice over one set of
+records, as immediate assertions that the proofs use and as concurrent SVA
+of the same names that only Verilator compiles. The checkers also run in
+random Verilator simulations of the proof harnesses.
 
 You run everything with ``make formal``. The proofs run side by side, each
 in its own folder under ``build/formal``, followed by three Verilator runs.
 The target prints a table with one line per property and fails when a proof
-fails, errors, times out or is undecided, when a run fails, or when an
-assertion named in the table no longer exists. It needs Yosys with
+fails, errors, times out or is undecided, when a run fails, or when a
+property named in the table has lost its immediate or its concurrent form in
+the proof's checker. It needs Yosys with
 ``read_slang``, SymbiYosys, Bitwuzla and Verilator.
 
 Properties
@@ -25,27 +26,30 @@ strengthening invariants in the harnesses.
 ===  =============================  ============  ==========================  ==========  ==========
 #    Property                       Harness       Sizes                       Depth       Time
 ===  =============================  ============  ==========================  ==========  ==========
-1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      22 min
+1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      9 min
      order within its bag                         entries, up to 3 rows a                 in 24 tasks
                                                   bag
-2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      5 s
+2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      3 s
      reissued
-3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
+3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      50 s, 36 s
      once, at its flattened index   fml_out_top
-4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      70 s, 40 s
+4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      50 s, 36 s
      lands L(F, D) cycles after     fml_out_top
      the sample start
-5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      40 s
+5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      36 s
      between the completion of
      its row and its free
 ===  =============================  ============  ==========================  ==========  ==========
 
 The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times
-from ``make formal`` on a loaded eight-core machine, and the time of the
-release order is the sum of its tasks. The proofs run side by side and the
-release-order tasks two at a time (``FML_ROB_JOBS``), so the release-order
-proof sets the length of ``make formal``. Run one task at a time, it took 26
-minutes of wall time and 23 minutes of CPU together with its Verilator run.
+from ``make formal`` with the default two release-order tasks at a time
+(``FML_ROB_JOBS``), held to three cores of a loaded eight-core machine. The
+release-order time runs from its model build to the end of its last task,
+and its 24 tasks took 12 minutes together. The proofs run side by side, so
+the release-order proof sets the length of ``make formal``, which took 10
+minutes with its Verilator runs. Run one task at a time, the release-order
+proof took 26 minutes of wall time and 23 minutes of CPU together with its
+Verilator run.
 
 Interaction array and output buffer
 ===================================
@@ -58,7 +62,10 @@ element and of every tile row, with the row's feature, column group and
 exact pair mask, and the done flag with the last row. ``fml_ia_chk``
 requires the array to match the model in every cycle, including the start
 gate. The model places row i of tile t at (t + 1) D + i + K - 2 cycles after
-the start, so the last pair write, two cycles later, is at L(F, D).
+the start, so the last pair write, two cycles later, is at L(F, D). Every
+harness takes K from the specification's figures in ``fsh_spec_pkg`` and
+never from the design package, and elaboration stops when the design's
+``ia_latency_k`` differs from that figure or the array size has none.
 
 ``fml_ia_top`` holds the array and a scratchpad stand-in that starts a
 sample whenever the gate is open, with any F, and answers every read after
@@ -154,16 +161,18 @@ fml_rob.sby slot_order``, which then builds its own model.
 Simulation
 ==========
 
-Each checker has a concurrent twin.
+In simulation each checker evaluates every property in both forms, and
+both forms read the same records, so they cannot disagree on what is
+expected.
 
-==================  ======================  ======================================
-Checker             SVA twin                Binds to or reads
-==================  ======================  ======================================
-``fml_ia_chk``      ``fml_ia_sva``          ``fsh_ia``
-``fml_flat_chk``    ``fml_flat_sva``        ``fsh_flat``
-``fml_id_chk``      ``fml_id_sva``          the AXI read ports
-``fml_rob_chk``     ``fml_rob_sva``         bag tokens, row requests and pieces
-==================  ======================  ======================================
+==================  ======================================
+Checker             Binds to or reads
+==================  ======================================
+``fml_ia_chk``      ``fsh_ia``
+``fml_flat_chk``    ``fsh_flat``
+``fml_id_chk``      the AXI read ports
+``fml_rob_chk``     bag tokens, row requests and pieces
+==================  ======================================
 
 ``tb_fml_out`` runs 40,000 cycles with rates that change every 1,500
 cycles, once at the proof size, where it also runs both proof harnesses
@@ -173,8 +182,8 @@ starts in the first cycle of the gate, waits for a slot and hand-over
 stalls. ``tb_fml_rob`` runs the issuer and the full-size reorder buffer with
 two ports and four IDs for 30,000 cycles, together with both proof
 harnesses, and fails unless rows after the first of their bag, page splits
-and cycles without a free ID were seen. The ``fml_rob`` checkers rely on the
-request number in the weight field, so they run only with the stand-in.
+and cycles without a free ID were seen. The release-order checker relies on
+the request number in the weight field, so it runs only with the stand-in.
 
 Limits
 ======
