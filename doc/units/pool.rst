@@ -118,6 +118,19 @@ Lanes at or above D in a partial last chunk, and the other half of an FP32
 piece, are forced to zero at the input. Their outputs carry no meaning, and
 the pooling unit never writes them into an accumulator or onto the output.
 
+The piece control (``pctl_t``, the weight included) leaves with the lanes,
+unchanged, ``DEQ_STAGES`` enabled edges after the piece sat in the release
+register. Empty and poisoned pieces take the same path, and their lanes
+carry no meaning. Nor do the lanes and the control while ``deq_pool_valid``
+is low, and the outputs hold their values while ``pool_pipe_en`` is low.
+
+Half 1 of an FP32 chunk c exists only where element 64c + 32 lies below D,
+which is the lane mask ``pool_lane_mask`` of ``fsh_pkg``. Whenever
+``rob_deq_valid`` is high, in stalled cycles too, the piece must be legal:
+its format one of the five table formats, its chunk below ceil(D/64) and,
+for FP32 half 1, that half present. The dequantizer checker asserts this in
+every cycle.
+
 Pooling unit
 ============
 
