@@ -367,20 +367,13 @@ module fsh_ia_feed
     end
   end
 
-  // Merge by the lowest feature, then the lowest code. The sample copy is
-  // taken before the sample's first read reaches this stage and is replaced
-  // only after its last read has passed it.
+  // Add an ECC_UE to the sample summary. The sample copy is taken before the
+  // sample's first read reaches this stage and is replaced only after its
+  // last read has passed it.
   always_comb begin
     merged = ia_flat_start.stat;
     if (feed_acc_hit_q) begin
-      merged.errs = ia_flat_start.stat.errs | err_bit(ERR_ECC_UE);
-      if (ia_flat_start.stat.first_err == ERR_NONE ||
-          feed_acc_feature_q < ia_flat_start.stat.first_feature ||
-          (feed_acc_feature_q == ia_flat_start.stat.first_feature &&
-           ERR_ECC_UE < ia_flat_start.stat.first_err)) begin
-        merged.first_err     = ERR_ECC_UE;
-        merged.first_feature = feed_acc_feature_q;
-      end
+      merged = sstat_add_err(ia_flat_start.stat, feed_acc_feature_q, ERR_ECC_UE);
     end
   end
 

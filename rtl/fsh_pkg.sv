@@ -411,6 +411,27 @@ package fsh_pkg;
     err_bit = (code == ERR_NONE) ? '0 : ERR_KINDS'(1) << (code - 1);
   endfunction
 
+  // Keep the lower of two error codes, ignoring ERR_NONE
+  function automatic err_e err_first(err_e held, err_e incoming);
+    if (held == ERR_NONE) return incoming;
+    if (incoming == ERR_NONE) return held;
+    return (incoming < held) ? incoming : held;
+  endfunction
+
+  // Add one feature's error to a sample summary, lowest feature first
+  function automatic sstat_t sstat_add_err(sstat_t stat, logic [FEAT_W-1:0] feature, err_e err);
+    sstat_add_err = stat;
+    if (err != ERR_NONE) begin
+      sstat_add_err.errs = stat.errs | err_bit(err);
+      if (stat.first_err == ERR_NONE || feature < stat.first_feature) begin
+        sstat_add_err.first_err = err;
+        sstat_add_err.first_feature = feature;
+      end else if (feature == stat.first_feature) begin
+        sstat_add_err.first_err = err_first(stat.first_err, err);
+      end
+    end
+  endfunction
+
   function automatic int unsigned dim_value(logic [DIM_W-1:0] dim);
     dim_value = (int'(dim) + 1) * DIM_STEP;
   endfunction

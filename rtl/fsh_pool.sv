@@ -25,13 +25,6 @@ module fsh_pool
   typedef logic [LANES-1:0][31:0] lanes_t;
   typedef logic [LANES-1:0][15:0] bf16_lanes_t;
 
-  // Keep the first error code of a chunk, lowest code first
-  function automatic err_e err_first(err_e held, err_e incoming);
-    if (held == ERR_NONE) return incoming;
-    if (incoming == ERR_NONE) return held;
-    return (incoming < held) ? incoming : held;
-  endfunction
-
   if (LANES < 2 || LANES > POOL_LANES || LANES % 2 != 0) begin : g_lanes_check
     $error("fsh_pool: LANES %0d must be even and 2 to %0d", LANES, POOL_LANES);
   end

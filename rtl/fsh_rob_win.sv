@@ -84,17 +84,6 @@ module fsh_rob_win
     err_e              err;
   } slot_bag_t;
 
-  // Lower nonzero error code
-  function automatic err_e err_merge(err_e a, err_e b);
-    if (a == ERR_NONE) begin
-      err_merge = b;
-    end else if ((b != ERR_NONE) && (b < a)) begin
-      err_merge = b;
-    end else begin
-      err_merge = a;
-    end
-  endfunction
-
   // Bag queue
   logic bagq_valid;
   logic bagq_pop;
@@ -439,7 +428,7 @@ module fsh_rob_win
     if (!rel_empty) begin
       sel_piece.ctl.poison = rel_bag.poison || head_bad[rel_slot];
       sel_piece.ctl.err =
-          err_merge(err_merge(rel_bag.err, rel_row.info.err), rel_row.rd_err ? ERR_RD : ERR_NONE);
+          err_first(err_first(rel_bag.err, rel_row.info.err), rel_row.rd_err ? ERR_RD : ERR_NONE);
       sel_piece.ctl.first_row = rel_row.first;
       sel_piece.ctl.last_row = rel_row.last;
       sel_piece.ctl.acc = head_acc[rel_slot];

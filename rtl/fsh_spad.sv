@@ -98,15 +98,7 @@ module fsh_spad
   function automatic sstat_t stat_merge(sstat_t stat, logic [FEAT_W-1:0] feature, err_e err,
                                         logic poisoned);
     sstat_t merged;
-    merged = stat;
-    if (err != ERR_NONE) begin
-      merged.errs = stat.errs | err_bit(err);
-      if (stat.first_err == ERR_NONE || feature < stat.first_feature ||
-          (feature == stat.first_feature && err < stat.first_err)) begin
-        merged.first_err = err;
-        merged.first_feature = feature;
-      end
-    end
+    merged = sstat_add_err(stat, feature, err);
     if (poisoned) begin
       merged.poisoned = stat.poisoned + FEAT_CNT_W'(1);
     end
