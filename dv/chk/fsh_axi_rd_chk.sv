@@ -34,18 +34,13 @@ module fsh_axi_rd_chk
   always @(posedge clk) edge_seen <= 1'b1;
 
   // Model the two-flop reset synchronizer of the engine
-  logic sync_q1;
-  logic sync_q2;
+  logic out_of_reset;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sync_q1 <= 1'b0;
-      sync_q2 <= 1'b0;
-    end else begin
-      sync_q1 <= 1'b1;
-      sync_q2 <= sync_q1;
-    end
-  end
+  fsh_rst_sync_model u_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
@@ -54,11 +49,11 @@ module fsh_axi_rd_chk
 
     // Quiet in reset, ready outside it
     a_reset_quiet :
-    assert property (disable iff (1'b0) edge_seen && !sync_q2 |-> !arvalid[p] && !rready[p])
+    assert property (disable iff (1'b0) edge_seen && !out_of_reset |-> !arvalid[p] && !rready[p])
     else $error("fsh_axi_rd_chk: port %0d ARVALID or RREADY high in reset", p);
 
     a_rready_high :
-    assert property (disable iff (!rst_n) sync_q2 |-> rready[p])
+    assert property (disable iff (!rst_n) out_of_reset |-> rready[p])
     else $error("fsh_axi_rd_chk: port %0d RREADY low outside reset", p);
 
     // Address held until taken

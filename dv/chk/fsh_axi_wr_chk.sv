@@ -34,18 +34,13 @@ module fsh_axi_wr_chk
   always @(posedge clk) edge_seen <= 1'b1;
 
   // Model the two-flop reset synchronizer of the engine
-  logic sync_q1;
-  logic sync_q2;
+  logic out_of_reset;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sync_q1 <= 1'b0;
-      sync_q2 <= 1'b0;
-    end else begin
-      sync_q1 <= 1'b1;
-      sync_q2 <= sync_q1;
-    end
-  end
+  fsh_rst_sync_model u_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // Tests that inject stray responses say so, and the checker then counts only responses
   // with ID 0 and only while a write waits
@@ -120,11 +115,11 @@ module fsh_axi_wr_chk
 
   // Quiet in reset, ready outside it
   a_reset_quiet :
-  assert property (disable iff (1'b0) edge_seen && !sync_q2 |-> !awvalid && !wvalid && !bready)
+  assert property (disable iff (1'b0) edge_seen && !out_of_reset |-> !awvalid && !wvalid && !bready)
   else $error("fsh_axi_wr_chk: AWVALID, WVALID or BREADY high in reset");
 
   a_bready_high :
-  assert property (sync_q2 |-> bready)
+  assert property (out_of_reset |-> bready)
   else $error("fsh_axi_wr_chk: BREADY low outside reset");
 
   // Channels held until taken

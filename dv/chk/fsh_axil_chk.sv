@@ -31,18 +31,13 @@ module fsh_axil_chk
   always @(posedge clk) edge_seen <= 1'b1;
 
   // Model the two-flop reset synchronizer of the engine
-  logic sync_q1;
-  logic sync_q2;
+  logic out_of_reset;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sync_q1 <= 1'b0;
-      sync_q2 <= 1'b0;
-    end else begin
-      sync_q1 <= 1'b1;
-      sync_q2 <= sync_q1;
-    end
-  end
+  fsh_rst_sync_model u_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
@@ -52,7 +47,7 @@ module fsh_axil_chk
   // Quiet in reset
   a_reset_quiet :
   assert property (disable iff (1'b0)
-    edge_seen && !sync_q2 |-> !awready && !wready && !arready && !bvalid && !rvalid && !irq)
+    edge_seen && !out_of_reset |-> !awready && !wready && !arready && !bvalid && !rvalid && !irq)
   else $error("fsh_axil_chk: ready, valid or irq high in reset");
 
   // Requests held until taken

@@ -258,21 +258,16 @@ module tb_top
   );
 
   // Cycle count from the release of the synchronized reset
-  logic sync_q1;
-  logic sync_q2;
+  logic out_of_reset;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sync_q1 <= 1'b0;
-      sync_q2 <= 1'b0;
-    end else begin
-      sync_q1 <= 1'b1;
-      sync_q2 <= sync_q1;
-    end
-  end
+  fsh_rst_sync_model u_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   always @(posedge clk) begin
-    if (sync_q2) tb_cycle <= tb_cycle + 1;
+    if (out_of_reset) tb_cycle <= tb_cycle + 1;
     else tb_cycle <= 0;
   end
 

@@ -10,7 +10,8 @@ TOP_RESET_SEED := 2
 TOP_TIMEOUT    := 600
 TOP_FILELIST   ?= rtl/fsh.f
 TOP_RTL        := $(shell cat $(TOP_FILELIST) 2>/dev/null)
-TOP_AXI_CHK    := dv/chk/fsh_axi_rd_chk.sv dv/chk/fsh_axi_wr_chk.sv dv/chk/fsh_axil_chk.sv
+TOP_AXI_CHK    := dv/chk/fsh_rst_sync_model.sv dv/chk/fsh_axi_rd_chk.sv dv/chk/fsh_axi_wr_chk.sv \
+                  dv/chk/fsh_axil_chk.sv
 TOP_UNIT_CHK   := $(foreach c,$(wildcard dv/chk/fsh_*_chk.sv),\
                     $(if $(filter rtl/$(notdir $(c:_chk.sv=.sv)),$(TOP_RTL)),$(c)))
 TOP_TB         := $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv $(TOP_DIR)/tb_axi_wr_mem.sv \
