@@ -50,11 +50,13 @@ package tb_top_pkg;
 
   job_cfg_t jobs[$];
 
-  // Directed-case knobs
+  // One line of an ADDR VALUE file
   typedef struct {
     addr_t addr;
     beat_t data;
-  } desc_image_t;
+  } image_line_t;
+
+  // Directed-case knobs
 
   typedef struct {
     int    job;
@@ -62,7 +64,7 @@ package tb_top_pkg;
     addr_t high;
   } row_span_t;
 
-  desc_image_t desc_images[$];
+  image_line_t desc_images[$];
   int unsigned rd_delay[addr_t];
   bit case_checks[string];
   bit reset_configured;
@@ -142,97 +144,14 @@ package tb_top_pkg;
     if (miss_lines <= max_miss_lines) $display("MISS %s (seed %0d)", message, case_seed);
   endfunction
 
-  // Load a file of ADDR DATA lines
-  function automatic int load_beats(string path, ref beat_t image[addr_t]);
-    int fd;
-    int count;
-    addr_t addr;
-    beat_t data;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      report_error($sformatf("cannot open %s", path));
-      return -1;
-    end
-    count = 0;
-    while (!$feof(
-        fd
-    )) begin
-      int fields;
-      fields = $fscanf(fd, "%h %h\n", addr, data);
-      if (fields == 2) begin
-        image[addr] = data;
-        count++;
-      end else if (fields > 0 || !$feof(fd)) begin
-        report_error($sformatf("unparsed line %0d in %s", count + 1, path));
-        break;
-      end
-    end
-    $fclose(fd);
-    return count;
+  function automatic void report_unparsed(string path, int line);
+    report_error($sformatf("unparsed line %0d in %s", line, path));
   endfunction
 
-  // Load a file of ADDR RESP lines
-  function automatic int load_responses(string path, ref bit [1:0] responses[addr_t]);
+  // Read a file of ADDR VALUE lines, the value in hex or in decimal
+  function automatic void read_lines(string path, bit decimal, ref image_line_t lines[$]);
     int fd;
-    int count;
-    addr_t addr;
-    int resp;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      report_error($sformatf("cannot open %s", path));
-      return -1;
-    end
-    count = 0;
-    while (!$feof(
-        fd
-    )) begin
-      int fields;
-      fields = $fscanf(fd, "%h %d\n", addr, resp);
-      if (fields == 2 && (resp == 2 || resp == 3)) begin
-        responses[addr] = 2'(resp);
-        count++;
-      end else if (fields > 0 || !$feof(fd)) begin
-        report_error($sformatf("unparsed line %0d in %s", count + 1, path));
-        break;
-      end
-    end
-    $fclose(fd);
-    return count;
-  endfunction
-
-  // Load a file of ADDR CYCLES lines
-  function automatic int load_delays(string path);
-    int fd;
-    int count;
-    addr_t addr;
-    int cycles;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      report_error($sformatf("cannot open %s", path));
-      return -1;
-    end
-    count = 0;
-    while (!$feof(
-        fd
-    )) begin
-      int fields;
-      fields = $fscanf(fd, "%h %d\n", addr, cycles);
-      if (fields == 2 && cycles > 0) begin
-        rd_delay[addr] = cycles;
-        count++;
-      end else if (fields > 0 || !$feof(fd)) begin
-        report_error($sformatf("unparsed line %0d in %s", count + 1, path));
-        break;
-      end
-    end
-    $fclose(fd);
-    return count;
-  endfunction
-
-  // Load the descriptor of every job in ring order
-  function automatic void load_descriptors(string path);
-    int fd;
-    desc_image_t image;
+    lines.delete();
     fd = $fopen(path, "r");
     if (fd == 0) begin
       report_error($sformatf("cannot open %s", path));
@@ -241,15 +160,61 @@ package tb_top_pkg;
     while (!$feof(
         fd
     )) begin
+      image_line_t line;
+      int number;
       int fields;
-      fields = $fscanf(fd, "%h %h\n", image.addr, image.data);
-      if (fields == 2) desc_images.push_back(image);
-      else if (fields > 0 || !$feof(fd)) begin
-        report_error($sformatf("unparsed line %0d in %s", desc_images.size() + 1, path));
+      if (decimal) begin
+        fields = $fscanf(fd, "%h %d\n", line.addr, number);
+        line.data = beat_t'(number);
+      end else begin
+        fields = $fscanf(fd, "%h %h\n", line.addr, line.data);
+      end
+      if (fields == 2) begin
+        lines.push_back(line);
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_unparsed(path, lines.size() + 1);
         break;
       end
     end
     $fclose(fd);
+  endfunction
+
+  // Load a file of ADDR DATA lines
+  function automatic void load_beats(string path, ref beat_t image[addr_t]);
+    image_line_t lines[$];
+    read_lines(path, 1'b0, lines);
+    foreach (lines[k]) image[lines[k].addr] = lines[k].data;
+  endfunction
+
+  // Load a file of ADDR RESP lines, SLVERR or DECERR
+  function automatic void load_responses(string path, ref bit [1:0] responses[addr_t]);
+    image_line_t lines[$];
+    read_lines(path, 1'b1, lines);
+    foreach (lines[k]) begin
+      if (lines[k].data != 2 && lines[k].data != 3) begin
+        report_unparsed(path, k + 1);
+        return;
+      end
+      responses[lines[k].addr] = 2'(lines[k].data);
+    end
+  endfunction
+
+  // Load a file of ADDR CYCLES lines
+  function automatic void load_delays(string path);
+    image_line_t lines[$];
+    read_lines(path, 1'b1, lines);
+    foreach (lines[k]) begin
+      if (int'(lines[k].data) <= 0) begin
+        report_unparsed(path, k + 1);
+        return;
+      end
+      rd_delay[lines[k].addr] = int'(lines[k].data);
+    end
+  endfunction
+
+  // Load the descriptor of every job in ring order
+  function automatic void load_descriptors(string path);
+    read_lines(path, 1'b0, desc_images);
     if (desc_images.size() != num_jobs)
       report_error($sformatf(
                    "%s holds %0d descriptors, expected %0d", path, desc_images.size(), num_jobs));
@@ -407,11 +372,11 @@ package tb_top_pkg;
     case_dir = dir;
     load_config({dir, "/config.txt"});
     load_completions({dir, "/cq.txt"});
-    void'(load_beats({dir, "/mem.hex"}, mem_image));
-    void'(load_beats({dir, "/expect.hex"}, expect_image));
-    void'(load_responses({dir, "/rd_err.txt"}, rd_resp));
-    void'(load_responses({dir, "/wr_err.txt"}, wr_resp));
-    void'(load_delays({dir, "/rd_delay.txt"}));
+    load_beats({dir, "/mem.hex"}, mem_image);
+    load_beats({dir, "/expect.hex"}, expect_image);
+    load_responses({dir, "/rd_err.txt"}, rd_resp);
+    load_responses({dir, "/wr_err.txt"}, wr_resp);
+    load_delays({dir, "/rd_delay.txt"});
     load_descriptors({dir, "/desc.hex"});
     foreach (expect_image[addr]) begin
       int job;
@@ -428,25 +393,26 @@ package tb_top_pkg;
     return -1;
   endfunction
 
-  // Cycle in which the descriptor of a job was requested, or -1. A ring slot is read once
-  // for every pass of the ring, so job k takes the read of its slot numbered k / RING_SIZE
-  function automatic longint job_desc_cycle(int job);
+  // Cycle of a job's descriptor read in one of the control-read records, or -1. A ring slot
+  // is read once for every pass of the ring, so job k takes the read of its slot numbered
+  // k / RING_SIZE
+  function automatic longint job_desc_event(ref longint cycles[addr_t][$], input int job);
     int pass;
     addr_t addr;
     addr = jobs[job].desc_addr;
     pass = job / int'(ring_size);
-    if (!ctl_request_cycles.exists(addr) || ctl_request_cycles[addr].size() <= pass) return -1;
-    return ctl_request_cycles[addr][pass];
+    if (!cycles.exists(addr) || cycles[addr].size() <= pass) return -1;
+    return cycles[addr][pass];
+  endfunction
+
+  // Cycle in which the descriptor of a job was requested, or -1
+  function automatic longint job_desc_cycle(int job);
+    return job_desc_event(ctl_request_cycles, job);
   endfunction
 
   // Cycle of the AR handshake of a job's descriptor read, or -1
   function automatic longint job_desc_accept_cycle(int job);
-    int pass;
-    addr_t addr;
-    addr = jobs[job].desc_addr;
-    pass = job / int'(ring_size);
-    if (!ctl_accept_cycles.exists(addr) || ctl_accept_cycles[addr].size() <= pass) return -1;
-    return ctl_accept_cycles[addr][pass];
+    return job_desc_event(ctl_accept_cycles, job);
   endfunction
 
   // Read one beat of the image
