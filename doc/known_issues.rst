@@ -124,6 +124,12 @@ Timing and sign-off
      - Its 24 induction tasks took 2,577 s of wall time in the two-core CI
        run (``make formal``, one task at a time), longer than the other
        proofs together.
+   * - Each formal property is written twice
+     - The bookkeeping of every formal checker is kept once, and each
+       property stands in it as an immediate assertion for SymbiYosys and as
+       a concurrent assertion with the same label for Verilator. The two
+       expressions are still typed separately, and ``make formal`` checks
+       only that both forms of every label exist.
 
 Tests
 =====
@@ -179,6 +185,23 @@ Tests
    * - The two-lane build of the pooling testbench runs one seed
      - It sees only lanes 0 and 32 of every chunk. The lanes between are
        tested only at the default width.
+   * - The unit tests of the array and the flatten unit split K by the
+       design's own depth
+     - ``tb_ia`` and ``tb_flat`` check the latency with the specification's
+       K but place the boundary between the two units at the design's
+       ``FLAT_WR_DELAY``. A stage that moves from one unit to the other is
+       caught only by the top-level monitor. With a netlist of the flatten
+       unit in ``make gate-top``, the top-level monitor also takes the
+       buffer write from ``FLAT_WR_DELAY``.
+   * - The dequantizer test runs one seed pair and leaves meaningless lanes
+       unchecked
+     - ``test-deq`` uses generator seed 7 and simulator seed 11. Lanes at or
+       above D and the absent half of an FP32 piece carry no meaning and are
+       not compared. It writes about 280 MB of vectors while it runs.
+   * - The first-error rule is not measured by line coverage
+     - It is one function in ``fsh_pkg``, and Verilator puts no coverage
+       points in package functions. The tests reach it (``test-ia`` reports
+       samples with an ECC error behind a pooling error).
 
 Mutants
 =======
