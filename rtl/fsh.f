@@ -10,11 +10,13 @@ rtl/fsh_rr_arb.sv
 rtl/fsh_rst_sync.sv
 rtl/fsh_ram_sp.sv
 rtl/fsh_ram_1r1w.sv
+rtl/fsh_lzc.sv
 rtl/fsh_fp32_add.sv
 rtl/fsh_fp32_round.sv
 rtl/fsh_fp32_mul_core.sv
 rtl/fsh_fp32_mul.sv
 rtl/fsh_bf16_mul.sv
+rtl/fsh_fp32_u8_mul.sv
 rtl/fsh_fp16_to_fp32.sv
 rtl/fsh_bf16_to_fp32.sv
 rtl/fsh_fp32_to_bf16.sv

@@ -18,8 +18,9 @@ module fsh_bf16_mul
 
   // Normalize and round in one stage
   fsh_fp32_mul_core #(
-      .IN_FRAC_W(7),
-      .STAGES   (STAGES)
+      .A_SIG_W(8),
+      .B_SIG_W(8),
+      .STAGES (STAGES)
   ) u_core (
       .clk    (clk),
       .en     (en),

@@ -21,9 +21,11 @@ module fsh_deq
   localparam int GRAN_BITS = 128;
   localparam int WINDOW_BITS = POOL_LANES * 16;
   localparam int DEPTH = FP_MUL_STAGES + FP_ADD_STAGES;
+  localparam int CODE_W = 8;
   localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
 
   typedef logic [LANES-1:0][31:0] lanes_t;
+  typedef logic [LANES-1:0][CODE_W-1:0] codes_t;
 
   if (LANES < 2 || LANES > POOL_LANES || LANES % 2 != 0) begin : g_lanes_check
     $error("fsh_deq: LANES %0d must be even and 2 to %0d", LANES, POOL_LANES);
@@ -47,6 +49,8 @@ module fsh_deq
   logic [LANES-1:0] lane_mask;
   logic quantized;
   lanes_t element_d;
+  lanes_t operand_d;
+  codes_t code_d;
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
   assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
@@ -63,10 +67,9 @@ module fsh_deq
     localparam int POSITION = pool_lane_position(LANES, lane);
 
     logic [15:0] half_word;
-    logic [ 7:0] quant;
+    logic [CODE_W-1:0] quant;
     logic [31:0] from_fp16;
     logic [31:0] from_bf16;
-    logic [31:0] from_int;
 
     // INT4 element 2k is the low nibble of byte k, so element l sits at bit 4l
     assign half_word = window[16*POSITION+:16];
@@ -82,28 +85,36 @@ module fsh_deq
         .fp32(from_bf16)
     );
 
-    fsh_u8_to_fp32 u_int (
-        .value(quant),
-        .fp32 (from_int)
-    );
-
     // An FP32 piece fills the lanes of its own half
     always_comb begin
       unique case (rob_deq_piece.ctl.fmt)
         FMT_FP32: element_d[lane] = window[32*(lane%HALF_LANES)+:32];
         FMT_FP16: element_d[lane] = from_fp16;
         FMT_BF16: element_d[lane] = from_bf16;
-        default:  element_d[lane] = from_int;
+        default:  element_d[lane] = '0;
       endcase
       if (!lane_mask[lane]) element_d[lane] = '0;
+    end
+
+    // A quantized lane multiplies the scale by its code and a float lane its
+    // element by 1. A lane outside the piece takes code 0, which gives the
+    // same signed zero or NaN as a zero element times the scale.
+    always_comb begin
+      if (quantized) begin
+        operand_d[lane] = rob_deq_piece.scale;
+        code_d[lane] = lane_mask[lane] ? quant : '0;
+      end else begin
+        operand_d[lane] = element_d[lane];
+        code_d[lane] = CODE_W'(1);
+      end
     end
   end
 
   logic valid_s1;
   pctl_t ctl_s1;
-  logic [31:0] scale_s1;
   logic [31:0] bias_s1;
-  lanes_t element_s1;
+  lanes_t operand_s1;
+  codes_t code_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,14 +124,14 @@ module fsh_deq
     end
   end
 
-  // Float formats pass through as x * 1.0 + (-0.0), which is exact and
+  // Float formats pass through as x * 1 + (-0.0), which is exact and
   // gives every format the same depth.
   always_ff @(posedge clk) begin
     if (en) begin
       ctl_s1 <= rob_deq_piece.ctl;
-      scale_s1 <= quantized ? rob_deq_piece.scale : FP32_ONE;
       bias_s1 <= quantized ? rob_deq_piece.bias : FP32_NEG_ZERO;
-      element_s1 <= element_d;
+      operand_s1 <= operand_d;
+      code_s1 <= code_d;
     end
   end
 
@@ -132,11 +143,11 @@ module fsh_deq
   stage_t stage_q[DEPTH];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_arith
-    fsh_fp32_mul u_scale (
+    fsh_fp32_u8_mul u_scale (
         .clk    (clk),
         .en     (en),
-        .a      (element_s1[lane]),
-        .b      (scale_s1),
+        .a      (operand_s1[lane]),
+        .code   (code_s1[lane]),
         .product(product[lane])
     );
 

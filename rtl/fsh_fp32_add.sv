@@ -17,7 +17,7 @@ module fsh_fp32_add
   localparam int EXT_W = SIG_W + 3;
   localparam int SHIFT_MAX = EXT_W - 1;
   localparam int SHIFT_W = $clog2(SHIFT_MAX + 1);
-  localparam int COUNT_W = 5;
+  localparam int COUNT_W = $clog2(EXT_W + 1);
   localparam int WIDE_W = SIG_W + SHIFT_MAX;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
@@ -64,23 +64,6 @@ module fsh_fp32_add
   if (STAGES != FP_ADD_STAGES) begin : g_depth_check
     $error("fsh_fp32_add has %0d stages, fsh_pkg expects %0d", STAGES, FP_ADD_STAGES);
   end
-
-  // Pad with ones so an all-zero value counts EXT_W.
-  function automatic logic [COUNT_W-1:0] leading_zeros(input logic [EXT_W-1:0] value);
-    logic [31:0] bits;
-    logic [COUNT_W-1:0] count;
-    bits = {value, {(32 - EXT_W) {1'b1}}};
-    count[4] = bits[31:16] == '0;
-    if (count[4]) bits = bits << 16;
-    count[3] = bits[31:24] == '0;
-    if (count[3]) bits = bits << 8;
-    count[2] = bits[31:28] == '0;
-    if (count[2]) bits = bits << 4;
-    count[1] = bits[31:30] == '0;
-    if (count[1]) bits = bits << 2;
-    count[0] = !bits[31];
-    return count;
-  endfunction
 
   // Stage 1: classify and order by magnitude
 
@@ -172,6 +155,8 @@ module fsh_fp32_add
   logic [EXT_W:0] larger_ext;
   logic [EXT_W:0] smaller_ext;
   logic cancel;
+  logic [EXT_W:0] total;
+  logic [COUNT_W-1:0] count;
   total_t total_d;
   total_t total_s3;
 
@@ -180,13 +165,22 @@ module fsh_fp32_add
 
   // exact cancellation gives +0 under round-to-nearest-even
   assign cancel = align_s2.subtract && larger_ext == smaller_ext;
+  assign total = align_s2.subtract ? larger_ext - smaller_ext : larger_ext + smaller_ext;
+
+  // The limit bit stops the count at exponent 1
+  fsh_lzc #(
+      .WIDTH(EXT_W)
+  ) u_count (
+      .value(total[EXT_W-1:0] | align_s2.limit),
+      .count(count)
+  );
 
   always_comb begin
     total_d.special = align_s2.special;
     total_d.sign = align_s2.sign && !cancel;
     total_d.exponent = align_s2.exponent;
-    total_d.total = align_s2.subtract ? larger_ext - smaller_ext : larger_ext + smaller_ext;
-    total_d.count = leading_zeros(total_d.total[EXT_W-1:0] | align_s2.limit);
+    total_d.total = total;
+    total_d.count = count;
   end
 
   always_ff @(posedge clk) begin

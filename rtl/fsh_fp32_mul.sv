@@ -18,8 +18,9 @@ module fsh_fp32_mul
 
   // Normalize and round in separate stages
   fsh_fp32_mul_core #(
-      .IN_FRAC_W(23),
-      .STAGES   (STAGES)
+      .A_SIG_W(24),
+      .B_SIG_W(24),
+      .STAGES (STAGES)
   ) u_core (
       .clk    (clk),
       .en     (en),

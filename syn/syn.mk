@@ -13,7 +13,7 @@ SYN_REPORTS  = $(SYN_WORK)/reports/asap7
 # synthesized once and linked as a netlist.
 SYN_PARTS_fsh_top  = $(SYN_UNITS)
 SYN_PARTS_fsh_ia   = fsh_ia_pe
-SYN_PARTS_fsh_deq  = fsh_fp32_mul fsh_fp32_add
+SYN_PARTS_fsh_deq  = fsh_fp32_u8_mul fsh_fp32_add
 SYN_PARTS_fsh_pool = fsh_fp32_mul fsh_fp32_add
 SYN_SHARED = $(sort $(foreach unit,$(SYN_UNITS),$(SYN_PARTS_$(unit))))
 

@@ -388,6 +388,73 @@ def multiplier_vectors(rng, random_count, bf16):
     return vectors, ids, a, b, expected, ties
 
 
+# FP32 by unsigned byte
+
+def code_multiplier_vectors(rng, random_count):
+    vectors = VectorSet("fsh_fp32_u8_mul")
+    codes = np.arange(256, dtype=np.uint32)
+
+    def frac(n, low=0):
+        return rng.integers(low, 1 << 23, n, dtype=np.uint32)
+
+    def sign(n):
+        return rng.integers(0, 2, n, dtype=np.uint32)
+
+    def code(n, low=0):
+        return rng.integers(low, 256, n, dtype=np.uint32)
+
+    def exact_product(a, b):
+        return f32(a).astype(np.float64) * b.astype(np.float64)
+
+    def rounded_product(a, b):
+        with np.errstate(all="ignore"):
+            return f32(a) * b.astype(np.float32)
+
+    # every code against the special operands, and 1 and 0 against random ones
+    grid = np.array(FP32_GRID, dtype=np.uint32)
+    vectors.add("code_grid", np.repeat(grid, codes.size), np.tile(codes, grid.size))
+    n = 20000
+    finite = pack32(sign(n), rng.integers(0, 255, n), frac(n))
+    vectors.add("code_one", finite, np.ones(n, np.uint32))
+    vectors.add("code_zero", finite[:2000], np.zeros(2000, np.uint32))
+
+    # every code against random scales of every exponent
+    n = 256 * 64
+    vectors.add("every_code", pack32(sign(n), rng.integers(1, 255, n), frac(n)), np.tile(codes, 64))
+
+    # subnormal scales, whose products may stay subnormal or become normal
+    n = 10000
+    vectors.add("subnormal_in", pack32(sign(n), 0, frac(n, 1)), code(n, 1))
+
+    # infinities and NaN scales against every code, 0 included
+    infinity = np.array([0x7F800000, 0xFF800000], np.uint32)
+    vectors.add("infinity", np.repeat(infinity, codes.size), np.tile(codes, 2))
+    nans = np.concatenate([FP32_NANS, pack32(sign(400), 0xFF, frac(400, 1))]).astype(np.uint32)
+    vectors.add("nan", nans, code(nans.size))
+
+    # overflow near the largest finite value
+    n = 10000
+    vectors.add("overflow", pack32(sign(n), rng.integers(246, 255, n), frac(n)), code(n, 1))
+
+    # rounding ties, kept only where the exact product is halfway
+    n = 100000
+    low = rng.integers(0, 24, n)
+    sig = (rng.integers(1 << 23, 1 << 24, n, dtype=np.int64) >> (low + 1) << (low + 1)) | (1 << low)
+    a = pack32(sign(n), rng.integers(1, 240, n), sig)
+    b = code(n, 1) | 1
+    ties = add_ties(vectors, a, b, exact_product(a, b), rounded_product(a, b))
+
+    # seeded random operands
+    full, in_range = split(random_count, (0.5, 0.5))
+    vectors.add("random_full", rng.integers(0, 1 << 32, full, dtype=np.uint32), code(full))
+    vectors.add("random_in_range", pack32(sign(in_range), rng.integers(1, 247, in_range), frac(in_range)),
+                code(in_range))
+
+    ids, a, b = vectors.arrays()
+    expected = canonical32(rounded_product(a, b))
+    return vectors, ids, a, b, expected, ties
+
+
 # Converters
 
 def categorize(labels, masks, default):
@@ -504,6 +571,9 @@ def main():
     write(args.out, "fsh_bf16_to_fp32", *bf16_vectors())
     write(args.out, "fsh_fp32_to_bf16", *narrow_vectors(rng, args.random))
     write(args.out, "fsh_u8_to_fp32", *u8_vectors())
+    vectors, ids, a, b, expected, ties = code_multiplier_vectors(rng, args.random)
+    write(args.out, vectors.module, vectors.classes, ids, a, b, expected)
+    print(f"fp vectors: {vectors.module:18s} ties {ties[0]} even, {ties[1]} odd", flush=True)
 
 
 if __name__ == "__main__":

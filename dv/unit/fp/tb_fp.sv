@@ -3,7 +3,7 @@
 module tb_fp;
   import fsh_pkg::*;
 
-  localparam int STREAMS = 7;
+  localparam int STREAMS = 8;
 
   logic clk;
   logic [STREAMS-1:0] done;
@@ -200,6 +200,35 @@ module tb_fp;
       .done   (done[6]),
       .vectors(vectors[6]),
       .misses (misses[6])
+  );
+
+  // FP32 by unsigned byte multiplier
+  logic code_mul_en;
+  logic [31:0] code_mul_a;
+  logic [7:0] code_mul_code;
+  logic [31:0] code_mul_product;
+
+  fsh_fp32_u8_mul u_fp32_u8_mul (
+      .clk    (clk),
+      .en     (code_mul_en),
+      .a      (code_mul_a),
+      .code   (code_mul_code),
+      .product(code_mul_product)
+  );
+
+  tb_fp_stream #(
+      .NAME  ("fsh_fp32_u8_mul"),
+      .STAGES(FP_MUL_STAGES),
+      .B_W   (8)
+  ) u_fp32_u8_mul_stream (
+      .clk    (clk),
+      .en     (code_mul_en),
+      .a      (code_mul_a),
+      .b      (code_mul_code),
+      .result (code_mul_product),
+      .done   (done[7]),
+      .vectors(vectors[7]),
+      .misses (misses[7])
   );
 
   // report once every stream has finished

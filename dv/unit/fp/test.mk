@@ -9,11 +9,13 @@ FP_SIM_SEED   := 3301
 FP_RANDOM     := 200000
 FP_STALL      := 25
 FP_RTL        := rtl/fsh_pkg.sv \
+                 rtl/fsh_lzc.sv \
                  rtl/fsh_fp32_add.sv \
                  rtl/fsh_fp32_round.sv \
                  rtl/fsh_fp32_mul_core.sv \
                  rtl/fsh_fp32_mul.sv \
                  rtl/fsh_bf16_mul.sv \
+                 rtl/fsh_fp32_u8_mul.sv \
                  rtl/fsh_fp16_to_fp32.sv \
                  rtl/fsh_bf16_to_fp32.sv \
                  rtl/fsh_fp32_to_bf16.sv \

@@ -5,7 +5,7 @@ TESTS += ia
 IA_DIR   := dv/unit/ia
 IA_BUILD := $(BUILD)/ia
 IA_SEED  := 1
-IA_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
+IA_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_lzc.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
             rtl/fsh_bf16_mul.sv rtl/fsh_fp32_add.sv \
             rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
             rtl/fsh_ia_out.sv rtl/fsh_ia.sv
