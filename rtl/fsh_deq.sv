@@ -47,12 +47,14 @@ module fsh_deq
   logic [WINDOW_BITS-1:0] window;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] lane_mask;
+  logic floating;
   logic quantized;
   lanes_t element_d;
   lanes_t operand_d;
   codes_t code_d;
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
+  assign floating = rob_deq_piece.ctl.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16};
   assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
   assign lane_mask = LANES'(pool_built_mask(
       LANES,
@@ -96,16 +98,17 @@ module fsh_deq
       if (!lane_mask[lane]) element_d[lane] = '0;
     end
 
-    // A quantized lane multiplies the scale by its code and a float lane its
-    // element by 1. A lane outside the piece takes code 0, which gives the
-    // same signed zero or NaN as a zero element times the scale.
+    // A float lane multiplies its element by 1 and a quantized lane the scale
+    // by its code. A lane outside the piece takes code 0, which gives the same
+    // signed zero or NaN as a zero element times the scale. An unused format
+    // code passes its byte times 1.0.
     always_comb begin
-      if (quantized) begin
-        operand_d[lane] = rob_deq_piece.scale;
-        code_d[lane] = lane_mask[lane] ? quant : '0;
-      end else begin
+      if (floating) begin
         operand_d[lane] = element_d[lane];
         code_d[lane] = CODE_W'(1);
+      end else begin
+        operand_d[lane] = quantized ? rob_deq_piece.scale : FP32_ONE;
+        code_d[lane] = lane_mask[lane] ? quant : '0;
       end
     end
   end

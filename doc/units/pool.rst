@@ -106,13 +106,14 @@ INT4    64        bits 4l to 4l + 3 (byte l/2, low nibble    0 to 63
                   for even l)
 ======  ========  =========================================  ===============
 
-FP16 and BF16 are widened by ``fsh_fp16_to_fp32`` and ``fsh_bf16_to_fp32``,
-and a quantized value q by ``fsh_u8_to_fp32`` (an INT4 value is padded to
-eight bits). Every lane then passes one ``fsh_fp32_mul`` and one
-``fsh_fp32_add``. A quantized lane computes ``fp32(fp32(scale * q) + bias)``.
-A float lane computes ``x * 1.0 + (-0.0)``, which returns x exactly, with
-subnormals kept and any NaN made canonical, so every format has the same
-depth without a separate delay line.
+FP16 and BF16 are widened by ``fsh_fp16_to_fp32`` and ``fsh_bf16_to_fp32``.
+Every lane then passes one ``fsh_fp32_u8_mul``, which multiplies an FP32
+operand by an unsigned byte, and one ``fsh_fp32_add``. A quantized lane
+multiplies the scale by its value q (an INT4 value is padded to eight bits)
+and computes ``fp32(fp32(scale * q) + bias)``. A float lane computes
+``x * 1 + (-0.0)``, which returns x exactly, with subnormals kept and any NaN
+made canonical, so every format has the same depth without a separate delay
+line.
 
 Lanes at or above D in a partial last chunk, and the other half of an FP32
 piece, are forced to zero at the input. Their outputs carry no meaning, and
