@@ -30,10 +30,6 @@ Timing and sign-off
      - Their FP32 multipliers, adders and PEs are synthesized alone and
        linked, so no logic is optimized across a part boundary. Buffers are
        added after linking.
-   * - ``fsh_deq`` has 496,000 cells
-     - Each of its 64 lanes has a full FP32 multiplier for the INT8 and
-       INT4 scale, although the quantized value has at most eight
-       significant bits. Area only, timing passes.
    * - ``make pnr`` is not complete
      - Sixteen of the eighteen runs are laid out and pass every check. The
        detailed route of ``spad`` (72 RAM macros) was stopped by the

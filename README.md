@@ -97,7 +97,7 @@ top is linked from the unit netlists.
 | `fsh_idx` | 93,007 | 36 | 10,458 | 289.9 | `make synth-fsh_idx` |
 | `fsh_issue` | 8,226 | 0 | 584 | 1458.1 | `make synth-fsh_issue` |
 | `fsh_rob` | 115,462 | 74 | 16,461 | 616.5 | `make synth-fsh_rob` |
-| `fsh_deq` (from parts) | 495,814 | 0 | 35,731 | 852.6 | `make synth-fsh_deq` |
+| `fsh_deq` (from parts) | 316,833 | 0 | 27,804 | 1231.3 | `make synth-fsh_deq` |
 | `fsh_pool` (from parts) | 591,344 | 0 | 43,993 | 441.2 | `make synth-fsh_pool` |
 | `fsh_spad` | 58,391 | 96 | 6,648 | 882.8 | `make synth-fsh_spad` |
 | `fsh_ia` (from parts) | 981,601 | 0 | 91,692 | 1218.8 | `make synth-fsh_ia` |
