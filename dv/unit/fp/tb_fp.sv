@@ -176,27 +176,30 @@ module tb_fp;
       .misses (misses[5])
   );
 
-  // Unsigned byte to FP32
-  logic [ 7:0] byte_in;
-  logic [ 7:0] byte_unused;
-  logic [31:0] byte_out;
+  // FP32 by unsigned byte multiplier
+  logic code_mul_en;
+  logic [31:0] code_mul_a;
+  logic [7:0] code_mul_code;
+  logic [31:0] code_mul_product;
 
-  fsh_u8_to_fp32 u_u8_to_fp32 (
-      .value(byte_in),
-      .fp32 (byte_out)
+  fsh_fp32_u8_mul u_fp32_u8_mul (
+      .clk    (clk),
+      .en     (code_mul_en),
+      .a      (code_mul_a),
+      .code   (code_mul_code),
+      .product(code_mul_product)
   );
 
   tb_fp_stream #(
-      .NAME      ("fsh_u8_to_fp32"),
-      .A_W       (8),
-      .B_W       (8),
-      .TWO_INPUTS(1'b0)
-  ) u_u8_to_fp32_stream (
+      .NAME  ("fsh_fp32_u8_mul"),
+      .STAGES(FP_MUL_STAGES),
+      .B_W   (8)
+  ) u_fp32_u8_mul_stream (
       .clk    (clk),
-      .en     (),
-      .a      (byte_in),
-      .b      (byte_unused),
-      .result (byte_out),
+      .en     (code_mul_en),
+      .a      (code_mul_a),
+      .b      (code_mul_code),
+      .result (code_mul_product),
       .done   (done[6]),
       .vectors(vectors[6]),
       .misses (misses[6])

@@ -9,15 +9,16 @@ FP_SIM_SEED   := 3301
 FP_RANDOM     := 200000
 FP_STALL      := 25
 FP_RTL        := rtl/fsh_pkg.sv \
+                 rtl/fsh_lzc.sv \
                  rtl/fsh_fp32_add.sv \
                  rtl/fsh_fp32_round.sv \
                  rtl/fsh_fp32_mul_core.sv \
                  rtl/fsh_fp32_mul.sv \
                  rtl/fsh_bf16_mul.sv \
+                 rtl/fsh_fp32_u8_mul.sv \
                  rtl/fsh_fp16_to_fp32.sv \
                  rtl/fsh_bf16_to_fp32.sv \
-                 rtl/fsh_fp32_to_bf16.sv \
-                 rtl/fsh_u8_to_fp32.sv
+                 rtl/fsh_fp32_to_bf16.sv
 FP_TB         := $(FP_DIR)/tb_fp_stream.sv $(FP_DIR)/tb_fp.sv
 FP_SIM        := $(FP_BUILD)/obj/tb_fp
 FP_STAMP      := $(FP_BUILD)/vectors.stamp
