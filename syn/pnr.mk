@@ -51,7 +51,7 @@ PNR_DESIGN_deq       = fsh_deq
 PNR_PARAMS_deq       = LANES 2
 # The two-lane dequantizer keeps its full-width ports (3,898 pins), which
 # need a larger die than its cells
-PNR_UTIL_deq         = 25
+PNR_UTIL_deq         = 20
 PNR_DESIGN_pool      = fsh_pool
 PNR_PARAMS_pool      = LANES 2
 PNR_DESIGN_fp32_mul  = fsh_fp32_mul
