@@ -43,3 +43,11 @@ export HOLD_SLACK_MARGIN ?= 20
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(FSH_ROOT)/syn/cts_hold.tcl
 export FSH_HOLD_BUFFER_PERCENT ?= 50
+
+# Let global routing end with a few overflowed edges and leave them to the
+# detailed router. The pin rows of the register-file macros make small
+# hotspots (3 overflowed edges in the reorder buffer's read port at 27%
+# average use), and make pnr-check still fails on any router DRC violation
+# or unrouted net.
+export GLOBAL_ROUTE_ARGS  = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+                            -allow_congestion
