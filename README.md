@@ -293,7 +293,7 @@ loaded machine a clean run took 1,861 s (31 minutes).
 |---|---|
 | `test-prims` | SECDED (every single and double flip), FIFO, skid buffer, arbiter, RAM wrappers, reset synchronizer |
 | `test-macros`, `test-top-macros` | RAM wrappers on the macro models at every size the builds use, lint with the macros, and the first job and one random job of the top level on the macros |
-| `test-fp` | FP32 add and multiply, BF16 product and the conversions against NumPy and ml-dtypes, corner classes and 200,000 random vectors per operator |
+| `test-fp` | FP32 add and multiply, BF16 product, the FP32 by byte product of the dequantizer and the conversions against NumPy and ml-dtypes, corner classes and 200,000 random vectors per operator |
 | `test-cmd` | registers, ring, descriptor checks, jobs in flight, completion queue full, exact start stamps, stop and idle, reset in mid-traffic |
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
