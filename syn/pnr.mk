@@ -102,3 +102,32 @@ pnr-run-%:
 	$(call pnr_orfs,$*) RUN_SCRIPT=$(abspath $(PNR_SOURCE))/syn/pnr_sta.tcl \
 	  RUN_LOG_NAME_STEM=pnr_sta run
 	@$(PYTHON) syn/pnr_check.py $(PNR_WORK) $*:$(PNR_DESIGN_$*)
+
+# Layout equivalence. A run whose design is proved unchanged since the base
+# commit, the RTL it was laid out from, keeps its layout figures.
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul rob_win pool spad ia
+LAYOUT_EQUIV_BASE    ?= 2ad90bc
+LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
+LAYOUT_EQUIV_JOBS    ?= 2
+LAYOUT_EQUIV_TIMEOUT ?= 1800
+
+.PHONY: layout-equiv
+
+# Prove each run against the base commit. Run eqy from the work folder,
+# because --dir-prefix only applies where rtl/ is not found.
+layout-equiv:
+	@command -v eqy > /dev/null || { echo "layout-equiv: eqy not found"; exit 1; }
+	@rm -rf $(LAYOUT_EQUIV_WORK) && mkdir -p $(LAYOUT_EQUIV_WORK)/gold $(LAYOUT_EQUIV_WORK)/gate
+	@git archive $(LAYOUT_EQUIV_BASE) rtl | tar -x -C $(LAYOUT_EQUIV_WORK)/gold
+	@cp -r rtl $(LAYOUT_EQUIV_WORK)/gate
+	@cd $(LAYOUT_EQUIV_WORK) && status=0 && for run in $(LAYOUT_EQUIV_RUNS); do \
+	  sed -e 's|@GOLD@|$(LAYOUT_EQUIV_WORK)/gold|g' -e 's|@GATE@|$(LAYOUT_EQUIV_WORK)/gate|g' \
+	    -e 's|@MACROS@|$(CURDIR)/dv/macros|g' $(CURDIR)/syn/equiv/$$run.eqy > $$run.eqy; \
+	  echo "layout-equiv-$$run: proving against $(LAYOUT_EQUIV_BASE)"; \
+	  start=$$(date +%s); \
+	  timeout $(LAYOUT_EQUIV_TIMEOUT) eqy -f -j $(LAYOUT_EQUIV_JOBS) -d $$run $$run.eqy > $$run.log 2>&1; rc=$$?; \
+	  if [ $$rc = 0 ] && tail -n 1 $$run.log | grep -q 'DONE (PASS, rc=0)'; then result=PASS; \
+	  elif [ $$rc = 124 ]; then result="UNDECIDED, timed out"; status=1; \
+	  else result="FAIL, $$(tail -n 1 $$run.log | sed 's/^EQY [0-9:]* \[[^]]*\] //')"; status=1; fi; \
+	  echo "layout-equiv-$$run: $$result, $$(($$(date +%s) - start)) s, log in $(LAYOUT_EQUIV_WORK)/$$run.log"; \
+	done; exit $$status
