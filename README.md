@@ -115,12 +115,12 @@ reaches every enabled flop of the unit through the buffer tree. The operand
 select of the 64 pooling multipliers is registered in a copy for every lane,
 and the reciprocal in a copy for every group of eight lanes, which takes its
 select from the copy of its first lane, so that no select drives more than
-eight multipliers. The rows of `fsh_rob`, `fsh_deq` and `fsh_pool` were
-measured on the current sources, and the linked top takes those netlists.
-The other units were synthesized before the
-last changes to the package, which added the pooling lane map and nested the
-piece control in the reorder buffer's own struct, neither of which those
-units use.
+eight multipliers. The `fsh_deq` row was measured on the current sources,
+with one 24 by 8 multiplier a lane for the code times the scale, where a full
+FP32 multiplier a lane gave 495,814 cells and +852.6 ps. The other rows were
+measured before this change and before the RAM wrappers' reset and
+falling-edge write stage, and the linked top takes the earlier `fsh_deq`
+netlist.
 
 ### Layout
 
