@@ -105,8 +105,8 @@ Timing and sign-off
        unit's real neighbour may sit on a leaf of the clock tree with a
        different insertion delay.
    * - Two coverage exclusions rest on reasoning
-     - ``fsh_cmd_fetch.sv`` line 484 and ``fsh_rob_bagq.sv`` lines 109 to
-       110 are excluded as unreachable by argument, not by proof.
+     - ``fsh_cmd_fetch.sv`` line 485 and ``fsh_rob_bagq.sv`` lines 110 to
+       111 are excluded as unreachable by argument, not by proof.
    * - ``test-rob_gather`` repeats a testbench build
      - It builds the same tb_rob as the two-port configuration of
        ``test-rob``.
