@@ -517,7 +517,7 @@ Measured coverage
 
 The figures below come from the test and coverage stages of ``.ci/run``
 (``make coverage-clean test COVERAGE=1`` and ``make coverage-report``), on
-94 run files: every unit test group, ``test-macros``, the ``test-top`` and
+100 run files: every unit test group, ``test-macros``, the ``test-top`` and
 ``test-top-directed`` runs on all three builds and both measurements.
 Every one of the 75 cover points was hit.
 
@@ -538,20 +538,20 @@ Every one of the 75 cover points was hit.
      - 135 of 135 (100%)
      - 58 of 58 (100%)
    * - rob
-     - 488 of 488 (100%)
-     - 161 of 161 (100%)
+     - 470 of 470 (100%)
+     - 158 of 158 (100%)
    * - deq
-     - 38 of 38 (100%)
-     - 24 of 24 (100%)
+     - 41 of 41 (100%)
+     - 26 of 26 (100%)
    * - pool
-     - 130 of 130 (100%)
-     - 72 of 72 (100%)
+     - 122 of 122 (100%)
+     - 65 of 65 (100%)
    * - spad
-     - 151 of 151 (100%)
-     - 62 of 62 (100%)
+     - 145 of 145 (100%)
+     - 58 of 58 (100%)
    * - ia
-     - 284 of 284 (100%)
-     - 92 of 92 (100%)
+     - 280 of 280 (100%)
+     - 90 of 90 (100%)
    * - flat
      - 158 of 158 (100%)
      - 73 of 73 (100%)
@@ -559,18 +559,20 @@ Every one of the 75 cover points was hit.
      - 153 of 153 (100%)
      - 88 of 88 (100%)
    * - fp
-     - 154 of 154 (100%)
-     - 92 of 92 (100%)
-   * - prims
      - 123 of 123 (100%)
-     - 66 of 66 (100%)
+     - 74 of 74 (100%)
+   * - prims
+     - 143 of 143 (100%)
+     - 76 of 76 (100%)
    * - total
-     - 2,868 of 2,868 (100%)
-     - 1,259 of 1,259 (100%)
+     - 2,824 of 2,824 (100%)
+     - 1,237 of 1,237 (100%)
 
-The exclusions remove 33 points. The totals without them were last taken
+The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
-the branches, lowest unit ``flat`` with 94.6% of its lines). The packages and ``fsh_top`` have no points of their own.
+the branches, lowest unit ``flat`` with 94.6% of its lines). The packages
+and ``fsh_top`` have no points of their own, and neither have the package
+functions, such as the first-error rule.
 
 Cost of coverage
 ----------------
