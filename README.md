@@ -149,8 +149,11 @@ dequantizing units their lane count (`LANES 2`, which keeps lanes 0 and 32 of
 every chunk). The reorder buffer and the index unit stay near 70,000 and
 93,000 cells at any build, so they are laid out submodule by submodule with
 the parameters their parent passes. The two-lane dequantizer keeps its
-full-width ports (3,898 pins), so its run sets a core utilization of 25%
-instead of 40% to give them room.
+full-width ports (3,898 pins), so its run sets a core utilization of 20%
+instead of 40% to give them room. Global routing may end with a few
+overflowed edges (`-allow_congestion` in `syn/config.mk`), which the
+detailed router then clears, because the pin rows of the register-file
+macros make small hotspots. Every other setting is the stock flow's.
 
 #### Results
 
@@ -236,10 +239,10 @@ reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
 | Check | Netlist | Result | Make target |
 |---|---|---|---|
-| reset from X | `fsh_rob_bagq`, final layout | PASS, both controls known in reset and for 8 cycles after it | `make gate-reset` |
+| reset from X | `fsh_rob_bagq`, final layout with the RAM wrappers' reset and falling-edge write stage | PASS, both controls known in reset and for 8 cycles after it | `make gate-reset` |
 | reset from X | `fsh_ow`, final layout | PASS, every control output known in reset and for 8 cycles after it | `make gate-reset GATE_RUN=ow` |
 | first top-level job | `fsh_ow`, final layout | PASS, 1 of 1 jobs bit-exact, job complete at cycle 318 | `make gate-top GATE_RUN=ow` |
-| first top-level job | `fsh_rob_bagq`, final layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 324 | `make gate-top` |
+| first top-level job | `fsh_rob_bagq`, the same layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 324 | `make gate-top` |
 
 #### Targets
 
@@ -250,6 +253,7 @@ reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 | `make pnr-synth-<run>` | synthesis of one run only, to size it |
 | `make pnr-check` | reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
 | `make gate` | `make gate-reset` and `make gate-top` on one run |
+| `make layout-equiv` | eqy proofs that the RTL of runs laid out on earlier sources (`LAYOUT_EQUIV_RUNS`) is unchanged since `LAYOUT_EQUIV_BASE`, at the run's parameters with the RAM macros as black boxes |
 
 `PNR_SOURCE` points the runs at a copy of `rtl/` and `syn/`, so that a long
 run is kept apart from edits made while it runs.
