@@ -30,30 +30,29 @@ Timing and sign-off
      - Their FP32 multipliers, adders and PEs are synthesized alone and
        linked, so no logic is optimized across a part boundary. Buffers are
        added after linking.
-   * - ``make pnr`` is not complete
-     - Sixteen of the eighteen runs are laid out and pass every check. The
-       detailed route of ``spad`` (72 RAM macros) was stopped by the
-       out-of-memory killer at 20.7 GB with four threads on a machine of
-       24 GB. ``rob_rport`` fails hold at the fast corner after global route
-       (-72.1 ps), see the next row. Each of the two has had one attempt.
-   * - RAM macro inputs fail hold where the macro clock arrives late
-     - In ``rob_rport`` clock tree synthesis gives the 68 macro clock pins a
-       tree of three levels with wires of up to 123 ps, so at the fast
-       corner the macros are clocked 55 ps later on average, and up to
-       123 ps later, than the flops of
-       ``fsh_ram_1r1w`` that drive their write pins, while the macros ask
-       50 ps of hold. The repair took 14,602 hold buffers. The planned fix is
-       a falling-edge register stage between the wrapper's write stage and
-       the macro write pins, which leaves the macro writing at the same
-       rising edge and gives those pins about half a period of hold margin.
-       A trial of that stage, laid out up to clock tree synthesis, left 36
-       failing hold endpoints instead of 2,348 (-28.7 ps on macro read
-       addresses driven from a port) and took 55 hold buffers, with +520.9 ps
-       of setup at the slow corner. It was run outside the repository and
-       is not in the design. One leaf buffer for every two macros
-       (``-macro_clustering_size 2``) made the worst hold slack worse in the
-       same trial. The same wrapper serves the other macro runs, which
-       passed with fewer buffers.
+   * - The scratchpad has no layout that passes
+     - Run ``spad`` (``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64, 42,890
+       cells after synthesis and 72 ``fakeram7_256x32`` macros) has had two
+       attempts. The first was stopped by the out-of-memory killer in
+       detailed route at 20.7 GB with four threads. The second ran with two
+       threads and 16 GB of swap. It passed clock tree synthesis, where
+       1,299 macro write-data inputs failed hold and took 5,735 buffers, and
+       global routing. Its first detailed-route iteration took 51 minutes,
+       peaked at 22.4 GB and left 12,597 violations, and the second ran at
+       about 70 minutes an iteration, so it was stopped. The die at 40%
+       utilization is mostly macro area, which sets the router's memory.
+       A higher utilization for this run, or falling-edge copies of the
+       single-port macro inputs as in the 1R1W wrapper, are the next steps.
+   * - RAM macro inputs need hold buffers where the macro clock arrives late
+     - Clock tree synthesis gives the macro clock pins a shallow tree with
+       long wires, so at the fast corner a macro is clocked up to about
+       120 ps later than the flops that drive it, while the macros ask 50 ps
+       of hold. ``fsh_ram_1r1w`` therefore drives the write pins of its
+       macros from falling-edge copies of its write register. In
+       ``rob_rport`` this cut the inputs failing hold after clock tree
+       synthesis from 2,348 to 208 and the hold buffers from 14,602 to 442.
+       ``fsh_ram_sp`` drives its macros straight from the user's flops, and
+       in ``spad`` 1,299 of its inputs needed 5,735 buffers.
    * - Hold slack at the fast corner is thin where RAM macros sit
      - With the 20 ps repair margin, ``idx_row`` ends at 8.5 ps, ``rob_bagq``
        at 12.4 ps, ``rob_win`` at 14.2 ps, ``idx_off`` at 17.9 ps and
