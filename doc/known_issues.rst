@@ -43,6 +43,21 @@ Timing and sign-off
        utilization is mostly macro area, which sets the router's memory.
        A higher utilization for this run, or falling-edge copies of the
        single-port macro inputs as in the 1R1W wrapper, are the next steps.
+   * - The reorder buffer's read port has no layout that passes
+     - Run ``rob_rport`` (``fsh_rob_rport`` at IDS_PER_PORT 4, 33,830 cells
+       after synthesis and 34 ``fakeregfile_128x64`` macros) has had two
+       attempts. The first, without the falling-edge write copies, stopped
+       with hold at the fast corner unrepaired after global route
+       (-72.1 ps). In the second, clock tree synthesis left 208 inputs
+       failing hold and repaired them to +20 ps with 442 buffers. Global
+       routing then ended after 30 congestion iterations (35 minutes) with
+       3 overflowed edges at 27% average use. With the overflow allowed, the
+       repair after global routing inserted 119 buffers and detailed
+       placement found no site for one of them (DPL-0036). A run at 30%
+       utilization (95 failing inputs, 213 buffers after clock tree
+       synthesis) was still in its congestion iterations when the time ran
+       out. The congestion sits around the macros, which a different macro
+       placement or halo would address.
    * - RAM macro inputs need hold buffers where the macro clock arrives late
      - Clock tree synthesis gives the macro clock pins a shallow tree with
        long wires, so at the fast corner a macro is clocked up to about
