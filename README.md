@@ -41,12 +41,14 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-The design is not released, because layout is incomplete: the scratchpad
-run ran out of memory in detailed route, and the reorder buffer's read-port
-run fails hold at its RAM macros. Every unit and the linked top meet setup at
-400 MHz after synthesis, with buffer trees but before placement.
-`doc/known_issues.rst` lists every open item, failing check and missed
-target.
+The design is not released, because two layout runs have no layout that
+passes after two attempts each: the scratchpad, whose detailed route needs
+more memory and time than one machine here gives, and the reorder buffer's
+read port, whose global routing leaves congestion around its RAM macros.
+Four other runs were laid out before the last change to the RAM wrappers.
+Every unit and the linked top meet setup at 400 MHz after synthesis, with
+buffer trees but before placement. `doc/known_issues.rst` lists every open
+item, failing check and missed target.
 
 | Feature | State |
 |---|---|
@@ -158,61 +160,54 @@ macros make small hotspots. Every other setting is the stock flow's.
 #### Results
 
 Each row was measured with `make pnr-run-<run>` on a shared 8-core machine,
-with two to six threads and up to four runs at a time. Cells and area are
+with two to six threads and up to six runs at a time. Cells and area are
 counted in the final layout without fillers and tap cells, and the area
 includes the macros. Slack is the worst over all path groups, including the
 reset recovery and removal checks. The time is the sum of the flow steps'
 elapsed times that `make pnr-check` reports, which leaves out the waits of
-runs that were resumed after interruptions.
+runs that were resumed after interruptions. In the last column, current
+means that the run was laid out on the present RTL of its design. The
+designs of the runs marked proved unchanged were laid out on earlier sources,
+and `make layout-equiv` proves their RTL unchanged since. The designs marked
+unchanged have had no change of logic since their layout (the one change to
+`fsh_cmd` connects the RAM wrappers' new reset port, which a flop array does
+not use). The runs marked before the RAM wrapper change hold RAM macros and
+were laid out before the wrappers' valid flops were reset and their macro
+write pins moved to falling-edge copies.
 
-| Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 |
-| `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 |
-| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 |
-| `rob_bagq` | `fsh_rob_bagq` | none | 3,316 | 4 | 1543.4 | 1395.0 | 40.6 | 1721.3 | 12.4 | 0 | 0 | 22 from clock tree synthesis |
-| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 |
-| `idx_row` | `fsh_idx_row` | none | 10,737 | 2 | 2078.4 | 804.7 | 44.1 | 1273.3 | 8.5 | 0 | 0 | 61 |
-| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,920 | 6 | 3526.3 | 370.2 | 60.5 | 974.4 | 14.2 | 0 | 0 | 87 |
-| `idx_walk` | `fsh_idx_walk` | none | 18,308 | 4 | 3445.1 | 339.6 | 49.5 | 938.0 | 24.0 | 0 | 0 | 66 |
-| `idx_off` | `fsh_idx_off` | none | 20,117 | 10 | 5401.6 | 955.0 | 34.7 | 1406.6 | 17.9 | 0 | 0 | 46 |
-| `idx_list` | `fsh_idx_list` | none | 27,237 | 10 | 6447.2 | 589.7 | 56.9 | 1544.7 | 28.7 | 0 | 0 | 47 |
-| `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 |
-| `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 |
-| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 |
-| `deq` | `fsh_deq` | LANES 2 | 20,339 | 0 | 2548.5 | 838.2 | 58.7 | 1479.1 | 37.6 | 0 | 0 | 37 |
-| `pool` | `fsh_pool` | LANES 2 | 22,324 | 0 | 2937.2 | 266.5 | 56.5 | 1200.5 | 36.4 | 0 | 0 | 46 |
-| `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 |
+| Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 | earlier, proved unchanged |
+| `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 | earlier, proved unchanged |
+| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 | earlier, unchanged |
+| `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
+| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | earlier, unchanged |
+| `idx_row` | `fsh_idx_row` | none | 10,823 | 2 | 2114.6 | 716.0 | 46.3 | 730.9 | 20.4 | 0 | 0 | 34 | current |
+| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,684 | 6 | 3576.6 | 374.0 | 54.3 | 698.7 | 28.0 | 0 | 0 | 56 | current |
+| `idx_walk` | `fsh_idx_walk` | none | 18,308 | 4 | 3445.1 | 339.6 | 49.5 | 938.0 | 24.0 | 0 | 0 | 66 | before the RAM wrapper change |
+| `idx_off` | `fsh_idx_off` | none | 20,117 | 10 | 5401.6 | 955.0 | 34.7 | 1406.6 | 17.9 | 0 | 0 | 46 | before the RAM wrapper change |
+| `idx_list` | `fsh_idx_list` | none | 27,237 | 10 | 6447.2 | 589.7 | 56.9 | 1544.7 | 28.7 | 0 | 0 | 47 | before the RAM wrapper change |
+| `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 | before the RAM wrapper change |
+| `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | earlier, unchanged |
+| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
+| `deq` | `fsh_deq` | LANES 2 | 15,047 | 0 | 1917.4 | 805.5 | 44.0 | 1468.3 | 37.7 | 0 | 0 | 45 | current |
+| `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
+| `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 | earlier, unchanged |
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
-before any repair. The first
-`rob_bagq` run, with a margin of 0 ps, failed hold at the fast corner by
-5.1 ps on 43 inputs of the register-file macros (write data from the
-`fsh_ram_1r1w` wrapper's `wr_data_s1` register). It was then taken again
-from clock tree synthesis with the 20 ps margin, and the row shows that run.
-Runs up to `idx_off` repaired hold at clock tree synthesis with
-the stock step. The first `flat` run stopped there with the stock 20% buffer
-cap, and the `flat` and `idx_off` routes were each taken again after the
-machine ran out of memory with several routes at once. The last `flat` route
-was started from its global route by calling the flow directly, because its
-unchanged sources had been copied again and the make target would have
-started over from synthesis.
+before any repair. In the runs with `fsh_ram_1r1w` macros the slow-corner
+setup slack is now set by the half-cycle path into the falling-edge write
+copies (for example 723.3 ps in `rob_bagq`, where it was 1395.0 ps).
 
-Two runs have no layout that passes:
+Two runs have no layout that passes, each after two attempts:
 
 | Run | Design | Build parameters | Cells after synthesis | Macros | State |
 |---|---|---|---|---|---|
-| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 27,073 | 34 | hold at the fast corner not repaired after global route (-72.1 ps on macro write-address pins) |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,759 | 72 | detailed route stopped by the out-of-memory killer at 20.7 GB with four threads |
+| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 33,830 | 34 | global routing ends with 3 overflowed edges, and detailed placement finds no site for one buffer of the repair after it |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 42,890 | 72 | detailed route needs 22.4 GB and 51 minutes for its first iteration with two threads, and was stopped in its second |
 
-In `rob_rport` the clock tree reaches the 68 macro clock pins through a
-shallow tree with long wires, so at the fast corner they are clocked 55 ps
-later on average, and up to 123 ps later, than the flops that drive them. Clock tree synthesis left
-2,348 macro inputs failing hold by up to 132.5 ps, and the repair took
-14,602 hold buffers, which nearly doubled the cell count. The repair after
-global route then stopped at -72.1 ps. `doc/known_issues.rst` gives the fix
-that is planned.
+`doc/known_issues.rst` gives the figures of both attempts of each run.
 
 Cells after synthesis are counted by `make pnr-synth-<run>`.
 
