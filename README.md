@@ -272,8 +272,10 @@ time. The test stage runs every test group with coverage
 those runs (`make coverage-report`), so the tests run once. A clean run of
 `.ci/run` pinned to two cores with an empty HOME took 4,031 s (67 minutes),
 with 7,962 s of CPU time in the stages. The test stage took 3,932 s, formal
-2,975 s and mutants 4,018 s of wall time, side by side. On six cores of a
-loaded machine a clean run took 1,861 s (31 minutes).
+2,975 s and mutants 4,018 s of wall time, side by side. That run was on earlier sources,
+before the dequantizer test was added. On the current sources a clean run on
+eight cores, shared with layout runs, took 1,090 s (18 minutes) with 4,462 s
+of CPU time in the stages.
 
 | Target | What it does |
 |---|---|
