@@ -69,11 +69,12 @@ Timing and sign-off
        ``fsh_ram_sp`` drives its macros straight from the user's flops, and
        in ``spad`` 1,299 of its inputs needed 5,735 buffers.
    * - Hold slack at the fast corner is thin where RAM macros sit
-     - With the 20 ps repair margin, ``idx_row`` ends at 8.5 ps, ``rob_bagq``
-       at 12.4 ps, ``rob_win`` at 14.2 ps, ``idx_off`` at 17.9 ps and
-       ``flat`` at 18.5 ps of fast-corner hold, on inputs of the RAM macros,
-       because the detailed route takes back up to 11.5 ps. A larger run can
-       lose more.
+     - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps, ``idx_row``
+       at 20.4 ps and ``rob_win`` at 28.0 ps of fast-corner hold, and the
+       runs laid out before the RAM wrapper change ``idx_off`` at 17.9 ps
+       and ``flat`` at 18.5 ps, on inputs of the RAM macros, because the
+       detailed route takes back a few picoseconds. A larger run can lose
+       more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,324
