@@ -77,11 +77,11 @@ Timing and sign-off
        more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
-       LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,324
-       and 20,339 cells, +266.5 ps and +838.2 ps at the slow corner). A
+       LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (21,910
+       and 15,047 cells, +244.8 ps and +805.5 ps at the slow corner). A
        two-lane layout does not carry the load of the signals
-       that fan out to all 64 lanes (the common enable, ``scale_s1`` and the
-       multiplier operands).
+       that fan out to all 64 lanes (the common enable, the row scale into every
+       lane's operand register and the multiplier operands).
    * - The reorder buffer and index unit are laid out only as their submodules
      - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs,
        and ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
