@@ -271,7 +271,8 @@ Resources
 =================================  ========================================
 Item                               Count
 =================================  ========================================
-``fsh_fp32_mul``                   64 in the dequantizer, 64 in the pool
+``fsh_fp32_u8_mul``                64 in the dequantizer
+``fsh_fp32_mul``                   64 in the pool
 ``fsh_fp32_add``                   64 in the dequantizer, 64 in the pool
 ``fsh_fp32_to_bf16``               64 for the hold line, 64 for the output
 Accumulator flops                  4 x 64 x 32
