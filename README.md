@@ -153,9 +153,10 @@ every chunk). The reorder buffer and the index unit stay near 70,000 and
 the parameters their parent passes. The two-lane dequantizer keeps its
 full-width ports (3,898 pins), so its run sets a core utilization of 20%
 instead of 40% to give them room. Global routing may end with a few
-overflowed edges (`-allow_congestion` in `syn/config.mk`), which the
-detailed router then clears, because the pin rows of the register-file
-macros make small hotspots. Every other setting is the stock flow's.
+overflowed edges (`-allow_congestion` in `syn/config.mk`), because the pin
+rows of the register-file macros make small hotspots. The detailed router
+must then clear them, since `make pnr-check` fails on any router DRC
+violation.
 
 #### Results
 
@@ -196,9 +197,10 @@ write pins moved to falling-edge copies.
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
-before any repair. In the runs with `fsh_ram_1r1w` macros the slow-corner
-setup slack is now set by the half-cycle path into the falling-edge write
-copies (for example 723.3 ps in `rob_bagq`, where it was 1395.0 ps).
+before any repair. In the runs with `fsh_ram_1r1w` macros the worst
+slow-corner setup path now runs from the wrapper's write-valid flop into
+the enables of the falling-edge write copies, in half a period (723.3 ps of
+slack in `rob_bagq`, where the worst was 1395.0 ps before).
 
 Two runs have no layout that passes, each after two attempts:
 
