@@ -45,7 +45,7 @@ The design is not released, because two layout runs have no layout that
 passes after two attempts each: the scratchpad, whose detailed route needs
 more memory and time than one machine here gives, and the reorder buffer's
 read port, whose global routing leaves congestion around its RAM macros.
-Four other runs were laid out before the last change to the RAM wrappers.
+Two other runs (`idx_list` and `flat`) were laid out before the last change to the RAM wrappers.
 Every unit and the linked top meet setup at 400 MHz after synthesis, with
 buffer trees but before placement. `doc/known_issues.rst` lists every open
 item, failing check and missed target.
@@ -185,8 +185,8 @@ write pins moved to falling-edge copies.
 | `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | earlier, unchanged |
 | `idx_row` | `fsh_idx_row` | none | 10,823 | 2 | 2114.6 | 716.0 | 46.3 | 730.9 | 20.4 | 0 | 0 | 34 | current |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,684 | 6 | 3576.6 | 374.0 | 54.3 | 698.7 | 28.0 | 0 | 0 | 56 | current |
-| `idx_walk` | `fsh_idx_walk` | none | 18,308 | 4 | 3445.1 | 339.6 | 49.5 | 938.0 | 24.0 | 0 | 0 | 66 | before the RAM wrapper change |
-| `idx_off` | `fsh_idx_off` | none | 20,117 | 10 | 5401.6 | 955.0 | 34.7 | 1406.6 | 17.9 | 0 | 0 | 46 | before the RAM wrapper change |
+| `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
+| `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,237 | 10 | 6447.2 | 589.7 | 56.9 | 1544.7 | 28.7 | 0 | 0 | 47 | before the RAM wrapper change |
 | `flat` | `fsh_flat` | default build | 31,588 | 32 | 15200.8 | 913.9 | 37.3 | 1527.7 | 18.5 | 0 | 0 | 61 | before the RAM wrapper change |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | earlier, unchanged |
