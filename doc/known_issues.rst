@@ -58,12 +58,11 @@ Timing and sign-off
        synthesis) was still in its congestion iterations when the time ran
        out. The congestion sits around the macros, which a different macro
        placement or halo would address.
-   * - Two macro runs predate the RAM wrapper change
-     - ``idx_list`` and ``flat`` were laid out before the wrappers' valid
-       flops were reset and the macro write pins moved to falling-edge
-       copies. ``idx_list`` was started again and was still in detailed
-       route at the end of the time available, and ``flat`` was stopped
-       before it to make room.
+   * - One macro run predates the RAM wrapper change
+     - ``flat`` was laid out before the wrappers' valid flops were reset and
+       the macro write pins moved to falling-edge copies. Its run on the
+       current sources was stopped in global routing to make room for other
+       work and has not been repeated.
    * - RAM macro inputs need hold buffers where the macro clock arrives late
      - Clock tree synthesis gives the macro clock pins a shallow tree with
        long wires, so at the fast corner a macro is clocked up to about
@@ -75,12 +74,12 @@ Timing and sign-off
        ``fsh_ram_sp`` drives its macros straight from the user's flops, and
        in ``spad`` 1,299 of its inputs needed 5,735 buffers.
    * - Hold slack at the fast corner is thin where RAM macros sit
-     - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps, ``idx_row``
-       at 20.4 ps, ``idx_off`` at 22.3 ps, ``idx_walk`` at 25.0 ps and
-       ``rob_win`` at 28.0 ps of fast-corner hold, and ``flat``, laid out
-       before the RAM wrapper change, at 18.5 ps, on inputs of the RAM macros,
-       because the detailed route takes back a few picoseconds. A larger run
-       can lose more.
+     - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
+       ``idx_row`` at 20.4 ps, ``idx_list`` at 21.3 ps, ``idx_off`` at
+       22.3 ps, ``idx_walk`` at 25.0 ps and ``rob_win`` at 28.0 ps of
+       fast-corner hold, and ``flat``, laid out before the RAM wrapper
+       change, at 18.5 ps, on inputs of the RAM macros, because the detailed
+       route takes back a few picoseconds. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (21,910
