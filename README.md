@@ -43,9 +43,10 @@ arrays, and `test-top-macros` runs the top level on the macro models.
 
 The design is not released, because two layout runs have no layout that
 passes after two attempts each: the scratchpad, whose detailed route needs
-more memory and time than one machine here gives, and the reorder buffer's
-read port, whose global routing leaves congestion around its RAM macros.
-One other run (`flat`) was laid out before the last change to the RAM wrappers.
+over 22 GB and about an hour an iteration with two threads, and the reorder
+buffer's read port, whose global routing leaves congestion around its RAM
+macros. One other run (`flat`) was laid out before the last change to the
+RAM wrappers.
 Every unit and the linked top meet setup at 400 MHz after synthesis, with
 buffer trees but before placement. `doc/known_issues.rst` lists every open
 item, failing check and missed target.
