@@ -106,7 +106,10 @@ module fml_flat_shadow
   localparam pairs_t PAIRS = pairs_table();
   localparam latency_t LATENCY = latency_table();
 
-  fml_latency_check #(.ARRAY_N(ARRAY_N)) u_latency_check ();
+  fsh_spec_k_check #(
+      .ARRAY_N(ARRAY_N),
+      .NAME   ("fml_flat_shadow")
+  ) u_spec_k_check ();
 
   // Beats of a row, FP32 or BF16
   function automatic logic [BEATS_W-1:0] row_beats(logic [POS_W-1:0] elems, logic out_bf16);

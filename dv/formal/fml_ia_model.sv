@@ -49,7 +49,10 @@ module fml_ia_model
   // Sample start to row 0 of tile 0, less D
   localparam int ROW_AT = fml_latency_k(ARRAY_N) - FLAT_WR_DELAY;
 
-  fml_latency_check #(.ARRAY_N(ARRAY_N)) u_latency_check ();
+  fsh_spec_k_check #(
+      .ARRAY_N(ARRAY_N),
+      .NAME   ("fml_ia_model")
+  ) u_spec_k_check ();
 
   `include "fml_ia_time.svh"
 

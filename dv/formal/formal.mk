@@ -29,12 +29,12 @@ FML_PROPERTIES := \
   "out|4 latency L(F, D)|a_latency" \
   "out|5 slot not overwritten|a_slot_start_free a_slot_free_level a_slot_write_filling a_slot_handover_prompt a_slot_handover_full a_slot_read_handed a_slot_read_back a_slot_free_read_out"
 
-FML_OUT_RTL := rtl/fsh_pkg.sv dv/spec/fsh_spec_pkg.sv rtl/fsh_fifo.sv rtl/fsh_lzc.sv rtl/fsh_fp32_round.sv \
+FML_OUT_RTL := rtl/fsh_pkg.sv dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv rtl/fsh_fifo.sv rtl/fsh_lzc.sv rtl/fsh_fp32_round.sv \
                rtl/fsh_fp32_mul_core.sv rtl/fsh_bf16_mul.sv rtl/fsh_fp32_add.sv \
                rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
                rtl/fsh_ia_out.sv rtl/fsh_ia.sv rtl/fsh_ram_sp.sv rtl/fsh_bf16_to_fp32.sv \
                rtl/fsh_fp32_to_bf16.sv rtl/fsh_flat.sv
-FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_pkg.sv fml_latency_check.sv fml_reset.sv \
+FML_OUT_TB  := $(addprefix $(FML_DIR)/,fml_pkg.sv fml_reset.sv \
                fml_ia_model.sv fml_spad_stub.sv fml_flat_shadow.sv fml_flat_chk.sv fml_ia_chk.sv \
                fml_ia_top.sv fml_out_top.sv tb_fml_out.sv)
 FML_ROB_RTL := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_rr_arb.sv \

@@ -18,14 +18,10 @@ module tb_ia_latency_mon
 
   localparam int SPEC_K = spec_latency_k(ARRAY_N);
 
-  // Stop the build when the design's K is not the specification's
-  if (SPEC_K < 0) begin : g_spec_k_missing
-    $error("tb_ia_latency_mon: no specification K for N = %0d, the design's K is %0d", ARRAY_N,
-           ia_latency_k(ARRAY_N));
-  end else if (ia_latency_k(ARRAY_N) != SPEC_K) begin : g_spec_k_differs
-    $error("tb_ia_latency_mon: the design's K is %0d for N = %0d, the specification's K is %0d",
-           ia_latency_k(ARRAY_N), ARRAY_N, SPEC_K);
-  end
+  fsh_spec_k_check #(
+      .ARRAY_N(ARRAY_N),
+      .NAME   ("tb_ia_latency_mon")
+  ) u_spec_k_check ();
 
   typedef struct {
     longint     start;

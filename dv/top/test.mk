@@ -14,7 +14,7 @@ TOP_AXI_CHK    := dv/chk/fsh_rst_sync_model.sv dv/chk/fsh_axi_rd_chk.sv dv/chk/f
                   dv/chk/fsh_axil_chk.sv
 TOP_UNIT_CHK   := $(foreach c,$(wildcard dv/chk/fsh_*_chk.sv),\
                     $(if $(filter rtl/$(notdir $(c:_chk.sv=.sv)),$(TOP_RTL)),$(c)))
-TOP_TB         := dv/spec/fsh_spec_pkg.sv $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv \
+TOP_TB         := dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv $(TOP_DIR)/tb_top_pkg.sv $(TOP_DIR)/tb_axi_rd_mem.sv \
                   $(TOP_DIR)/tb_axi_wr_mem.sv $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv \
                   $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=

@@ -24,14 +24,10 @@ module tb_flat_env
   localparam int DRAIN_CYCLES = 50;
   localparam longint TIMEOUT_CYCLES = 3_000_000;
 
-  // Stop the build when the design's K is not the specification's
-  if (SPEC_K < 0) begin : g_spec_k_missing
-    $error("tb_flat: no specification K for N = %0d, the design's K is %0d", ARRAY_N,
-           ia_latency_k(ARRAY_N));
-  end else if (ia_latency_k(ARRAY_N) != SPEC_K) begin : g_spec_k_differs
-    $error("tb_flat: the design's K is %0d for N = %0d, the specification's K is %0d",
-           ia_latency_k(ARRAY_N), ARRAY_N, SPEC_K);
-  end
+  fsh_spec_k_check #(
+      .ARRAY_N(ARRAY_N),
+      .NAME   ("tb_flat")
+  ) u_spec_k_check ();
 
   // Design under test
   logic spad_ia_start_valid;

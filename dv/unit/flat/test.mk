@@ -8,7 +8,7 @@ FLAT_SEED  := 1
 FLAT_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_ram_sp.sv rtl/fsh_bf16_to_fp32.sv \
               rtl/fsh_fp32_to_bf16.sv rtl/fsh_flat.sv
 FLAT_CHK   := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_ram_sp_chk.sv dv/chk/fsh_flat_chk.sv
-FLAT_TB    := dv/spec/fsh_spec_pkg.sv $(FLAT_DIR)/tb_flat.sv
+FLAT_TB    := dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv $(FLAT_DIR)/tb_flat.sv
 
 # One testbench holds three builds. Each line gives ARRAY_N, D_MAX, F_MAX and
 # the sample count, and must match the instances in tb_flat.sv.

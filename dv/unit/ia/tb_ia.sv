@@ -19,14 +19,10 @@ module tb_ia;
   localparam int DRAIN_CYCLES = 400;
   localparam int MAX_ERRORS = 20;
 
-  // Stop the build when the design's K is not the specification's
-  if (LATENCY_K < 0) begin : g_spec_k_missing
-    $error("tb_ia: no specification K for N = %0d, the design's K is %0d", ARRAY_N,
-           ia_latency_k(ARRAY_N));
-  end else if (ia_latency_k(ARRAY_N) != LATENCY_K) begin : g_spec_k_differs
-    $error("tb_ia: the design's K is %0d for N = %0d, the specification's K is %0d",
-           ia_latency_k(ARRAY_N), ARRAY_N, LATENCY_K);
-  end
+  fsh_spec_k_check #(
+      .ARRAY_N(ARRAY_N),
+      .NAME   ("tb_ia")
+  ) u_spec_k_check ();
 
   logic clk = 1'b0;
   logic rst_n;

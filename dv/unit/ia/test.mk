@@ -10,7 +10,7 @@ IA_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_lzc.sv rtl/fsh_fp32_round.sv 
             rtl/fsh_ia_seq.sv rtl/fsh_ia_feed.sv rtl/fsh_ia_pe.sv rtl/fsh_ia_comb.sv \
             rtl/fsh_ia_out.sv rtl/fsh_ia.sv
 IA_CHK   := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_ia_chk.sv
-IA_TB    := dv/spec/fsh_spec_pkg.sv $(IA_DIR)/tb_ia.sv
+IA_TB    := dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv $(IA_DIR)/tb_ia.sv
 
 # The C++ of the array is large and the runs are short, so it is compiled
 # without optimization
