@@ -7,6 +7,7 @@ module fsh_spad
     parameter int ARRAY_N = DEFAULT_ARRAY_N,
     parameter int D_MAX = DEFAULT_D_MAX,
     parameter int F_MAX = DEFAULT_F_MAX,
+    parameter int LANES = POOL_LANES,
     localparam int CHUNK_IDX_W = ((D_MAX * ARRAY_N + 63) / 64 > 1) ? $clog2(
         (D_MAX * ARRAY_N + 63) / 64
     ) : 1
@@ -60,7 +61,8 @@ module fsh_spad
 );
 
   localparam int SLOTS = 2;
-  localparam int WORD_ELEMS = POOL_LANES / ARRAY_N;
+  localparam int WORD_STRIDE = POOL_LANES / ARRAY_N * 16;
+  localparam int WORD_ELEMS = LANES / ARRAY_N;
   localparam int WORD_DATA_W = WORD_ELEMS * 16;
   localparam int CODEWORDS = WORD_DATA_W / SECDED_DATA_W;
   localparam int CODEWORD_W = SECDED_DATA_W + SECDED_CHECK_W;
@@ -75,6 +77,13 @@ module fsh_spad
 
   if (!(ARRAY_N inside {2, 8, 16})) begin : g_array_check
     $error("fsh_spad: ARRAY_N %0d is not supported", ARRAY_N);
+  end
+
+  // A reduced build keeps the first LANES / ARRAY_N elements of every word
+  if (LANES > POOL_LANES || LANES % (ARRAY_N * 4) != 0) begin : g_lanes_check
+    $error(
+        "fsh_spad: LANES %0d must be a multiple of %0d up to %0d", LANES, ARRAY_N * 4, POOL_LANES
+    );
   end
 
   typedef logic [WORD_DATA_W-1:0] word_data_t;
@@ -205,7 +214,7 @@ module fsh_spad
   always_comb begin
     for (int bank = 0; bank < ARRAY_N; bank++) begin
       wr_word_index[bank] = LANE_W'(bank) - pool_spad_vec.feature[LANE_W-1:0];
-      wr_bank_data[bank]  = pool_spad_vec.data[wr_word_index[bank]*WORD_DATA_W+:WORD_DATA_W];
+      wr_bank_data[bank]  = pool_spad_vec.data[wr_word_index[bank]*WORD_STRIDE+:WORD_DATA_W];
     end
   end
 
@@ -412,14 +421,15 @@ module fsh_spad
   logic [POOL_LANES*16-1:0] out_data;
 
   always_comb begin
+    out_data = '0;
     for (int lane = 0; lane < ARRAY_N; lane++) begin
       out_ue[lane] = rd_mask_s3[lane] && (|rd_double_s3[lane]);
       if (!rd_mask_s3[lane]) begin
-        out_data[lane*WORD_DATA_W+:WORD_DATA_W] = '0;
+        out_data[lane*WORD_STRIDE+:WORD_DATA_W] = '0;
       end else if (out_ue[lane]) begin
-        out_data[lane*WORD_DATA_W+:WORD_DATA_W] = {WORD_ELEMS{BF16_QNAN}};
+        out_data[lane*WORD_STRIDE+:WORD_DATA_W] = {WORD_ELEMS{BF16_QNAN}};
       end else begin
-        out_data[lane*WORD_DATA_W+:WORD_DATA_W] = rd_data_s3[lane];
+        out_data[lane*WORD_STRIDE+:WORD_DATA_W] = rd_data_s3[lane];
       end
     end
   end

@@ -15,10 +15,10 @@ PNR_RUNS ?= fp32_add rob_bagq idx_bag fp32_mul issue idx_row rob_win idx_off \
 
 # Run design and build parameters. A run takes the default build unless it
 # would pass about 40,000 cells, because 60,000 cells take 18 GB to route.
-# The array and scratchpad shrink their build parameters, and the pooling and
-# dequantizing units their lane count. The reorder buffer and index units stay
-# large at any build, so their submodules are laid out one by one with the
-# parameters their parent gives them.
+# The array shrinks its build parameters, the scratchpad its array size and
+# lane count, and the pooling and dequantizing units their lane count. The
+# reorder buffer and index units stay large at any build, so their submodules
+# are laid out one by one with the parameters their parent gives them.
 PNR_DESIGN_ow        = fsh_ow
 PNR_PARAMS_ow        =
 PNR_DESIGN_cmd       = fsh_cmd
@@ -30,8 +30,10 @@ PNR_PARAMS_flat      = ARRAY_N 16 D_MAX 256 F_MAX 64
 PNR_DESIGN_ia        = fsh_ia
 PNR_PARAMS_ia        = ARRAY_N 2 D_MAX 16 F_MAX 6
 PNR_DESIGN_spad      = fsh_spad
-PNR_PARAMS_spad      = ARRAY_N 2 D_MAX 256 F_MAX 64
-# The 72 scratchpad macros line the die edges with their pins facing the
+# The scratchpad keeps 32 of its 64 lanes, half of every RAM word, because
+# its full width needs over 22 GB to route.
+PNR_PARAMS_spad      = ARRAY_N 2 D_MAX 256 F_MAX 64 LANES 32
+# The scratchpad macros line the die edges with their pins facing the
 # channels between them. The channels are made wider than the blockage, so a
 # buffer on a macro pin net can be placed beside the pin.
 PNR_HALO_spad        = 3 3

@@ -2,7 +2,7 @@
 
 module tb_spad;
 
-  localparam int BUILDS = 3;
+  localparam int BUILDS = 4;
   localparam int RESET_CYCLES = 4;
 
   logic clk = 1'b0;
@@ -12,7 +12,7 @@ module tb_spad;
 
   always #5 clk = ~clk;
 
-  // Three builds side by side, one per array size
+  // Four builds side by side, one per array size and the layout build
   tb_spad_env #(
       .ARRAY_N(16),
       .D_MAX  (256),
@@ -50,6 +50,20 @@ module tb_spad;
       .rst_n   (rst_n),
       .finished(finished[2]),
       .errors  (errors[2])
+  );
+
+  tb_spad_env #(
+      .ARRAY_N(2),
+      .D_MAX  (256),
+      .F_MAX  (64),
+      .LANES  (32),
+      .SAMPLES(16),
+      .NAME   ("n2_lanes32")
+  ) u_n2_lanes32 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[3]),
+      .errors  (errors[3])
   );
 
   // Apply the asynchronous reset at time 0

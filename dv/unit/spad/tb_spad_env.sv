@@ -6,6 +6,7 @@ module tb_spad_env
     parameter int ARRAY_N = 16,
     parameter int D_MAX = 256,
     parameter int F_MAX = 64,
+    parameter int LANES = POOL_LANES,
     parameter int SAMPLES = 60,
     parameter string NAME = "n16"
 ) (
@@ -16,6 +17,7 @@ module tb_spad_env
 );
 
   localparam int WORD_ELEMS = POOL_LANES / ARRAY_N;
+  localparam int KEPT_ELEMS = LANES / ARRAY_N;
   localparam int CODEWORD_W = 72;
   localparam int CHUNK_BITS = POOL_LANES * 16;
   localparam int FEAT_CHUNKS = (D_MAX + POOL_LANES - 1) / POOL_LANES;
@@ -97,7 +99,8 @@ module tb_spad_env
   fsh_spad #(
       .ARRAY_N(ARRAY_N),
       .D_MAX  (D_MAX),
-      .F_MAX  (F_MAX)
+      .F_MAX  (F_MAX),
+      .LANES  (LANES)
   ) u_spad (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -247,10 +250,13 @@ module tb_spad_env
       if (flips == 2) doubles++;
       if (flips == 2) begin
         resp.ue[lane] = 1'b1;
-        resp.data[lane*WORD_ELEMS*16+:WORD_ELEMS*16] = {WORD_ELEMS{BF16_QNAN}};
+        for (int e = 0; e < KEPT_ELEMS; e++) begin
+          resp.data[(lane*WORD_ELEMS+e)*16+:16] = BF16_QNAN;
+        end
         continue;
       end
-      for (int e = 0; e < WORD_ELEMS; e++) begin
+      // A reduced build reads zero in the elements it does not keep
+      for (int e = 0; e < KEPT_ELEMS; e++) begin
         int element;
         element = chunk * POOL_LANES + word * WORD_ELEMS + e;
         resp.data[(lane*WORD_ELEMS+e)*16+:16] = s.data[f][chunk][(word*WORD_ELEMS+e)*16+:16];
