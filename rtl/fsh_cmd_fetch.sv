@@ -363,7 +363,7 @@ module fsh_cmd_fetch
   assign ld_dim_bytes = 16'({(DIM_W + 1)'(ld_entry_q.dim) + (DIM_W + 1)'(1), {DIM_SHIFT{1'b0}}});
 
   always_comb begin
-    entry_invalid = (entry_raw.format > 8'(FMT_INT4)) || (entry_raw.dim != ld_dim_bytes) ||
+    entry_invalid = (entry_raw.format > 8'(FMT_FP8_E5M2)) || (entry_raw.dim != ld_dim_bytes) ||
         addr_bad(entry_raw.base) || addr_bad(entry_raw.index_addr) ||
         addr_bad(entry_raw.offset_addr) ||
         ((ld_entry_q.mode == MODE_WSUM) && addr_bad(entry_raw.weight_addr));

@@ -124,7 +124,7 @@ module fsh_idx_row
   logic                         row_poison;
   err_e                         row_err;
   logic    [ PITCH_UNITS_W-1:0] pitch_units;
-  logic    [   ROW_BYTES_W-1:0] row_bytes;
+  logic    [   ROW_BYTES_W-1:0] row_size;
   logic    [   ROW_BYTES_W-1:0] payload_bytes;
   logic    [        SPAN_W-1:0] row_end;
   logic    [        SPAN_W-1:0] scale_offset;
@@ -289,14 +289,7 @@ module fsh_idx_row
   end
 
   // Pitch in 16-byte units
-  always_comb begin
-    case (row_fmt_q2)
-      FMT_FP32: pitch_units = PITCH_UNITS_W'({row_dim_q2, 2'b00}) + PITCH_UNITS_W'(4);
-      FMT_FP16, FMT_BF16: pitch_units = PITCH_UNITS_W'({row_dim_q2, 1'b0}) + PITCH_UNITS_W'(2);
-      FMT_INT8: pitch_units = PITCH_UNITS_W'(row_dim_q2) + PITCH_UNITS_W'(2);
-      default: pitch_units = (PITCH_UNITS_W'(row_dim_q2) + PITCH_UNITS_W'(3)) >> 1;
-    endcase
-  end
+  assign pitch_units = PITCH_UNITS_W'(row_pitch_units(row_fmt_q2, row_dim_q2));
 
   // Stage 3
   always_ff @(posedge clk) begin
@@ -324,28 +317,10 @@ module fsh_idx_row
   end
 
   // Row size and scale position
-  always_comb begin
-    case (row_fmt_q4)
-      FMT_FP32: begin
-        row_bytes = ROW_BYTES_W'({row_dim_q4, 6'b000000}) + ROW_BYTES_W'(64);
-        payload_bytes = row_bytes;
-      end
-      FMT_FP16, FMT_BF16: begin
-        row_bytes = ROW_BYTES_W'({row_dim_q4, 5'b00000}) + ROW_BYTES_W'(32);
-        payload_bytes = row_bytes;
-      end
-      FMT_INT8: begin
-        payload_bytes = ROW_BYTES_W'({row_dim_q4, 4'b0000}) + ROW_BYTES_W'(16);
-        row_bytes = payload_bytes + ROW_BYTES_W'(8);
-      end
-      default: begin
-        payload_bytes = ROW_BYTES_W'({row_dim_q4, 3'b000}) + ROW_BYTES_W'(8);
-        row_bytes = payload_bytes + ROW_BYTES_W'(8);
-      end
-    endcase
-  end
+  assign payload_bytes = ROW_BYTES_W'(row_payload_bytes(row_fmt_q4, row_dim_q4));
+  assign row_size = ROW_BYTES_W'(row_bytes(row_fmt_q4, row_dim_q4));
 
-  assign row_end = SPAN_W'(row_addr_q4[BEAT_OFFSET_W-1:0]) + SPAN_W'(row_bytes) - SPAN_W'(1);
+  assign row_end = SPAN_W'(row_addr_q4[BEAT_OFFSET_W-1:0]) + SPAN_W'(row_size) - SPAN_W'(1);
   assign scale_offset = SPAN_W'(row_addr_q4[BEAT_OFFSET_W-1:0]) + SPAN_W'(payload_bytes);
 
   always_comb begin
@@ -354,7 +329,7 @@ module fsh_idx_row
     row_push.poison  = row_poison_q4;
     row_push.err     = row_err_q4;
     row_push.weight  = row_weight_q4;
-    row_push.sb_en   = (row_fmt_q4 == FMT_INT8) | (row_fmt_q4 == FMT_INT4);
+    row_push.sb_en   = fmt_quantized(row_fmt_q4);
     row_push.sb_beat = '0;
     row_push.sb_word = '0;
     if (row_push.sb_en) begin

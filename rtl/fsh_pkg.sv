@@ -127,8 +127,51 @@ package fsh_pkg;
     FMT_FP16 = 3'd1,
     FMT_BF16 = 3'd2,
     FMT_INT8 = 3'd3,
-    FMT_INT4 = 3'd4
+    FMT_INT4 = 3'd4,
+    FMT_FP8_E4M3 = 3'd5,
+    FMT_FP8_E5M2 = 3'd6
   } fmt_e;
+
+  // Row layout of a table format. The dim field holds D / 16 - 1. A row is
+  // its payload, then for the quantized formats the FP32 scale and bias, and
+  // its pitch is that size rounded up to 16 bytes.
+  localparam int ROW_SIZE_W = 11;
+  localparam int ROW_PITCH_W = 7;
+  localparam int ROW_TRAILER_BYTES = 8;
+
+  function automatic logic fmt_quantized(fmt_e fmt);
+    return fmt inside {FMT_INT8, FMT_INT4};
+  endfunction
+
+  function automatic logic fmt_fp8(fmt_e fmt);
+    return fmt inside {FMT_FP8_E4M3, FMT_FP8_E5M2};
+  endfunction
+
+  function automatic logic [ROW_SIZE_W-1:0] row_payload_bytes(fmt_e fmt, logic [DIM_W-1:0] dim);
+    case (fmt)
+      FMT_FP32: return ROW_SIZE_W'({dim, 6'b000000}) + ROW_SIZE_W'(64);
+      FMT_FP16, FMT_BF16: return ROW_SIZE_W'({dim, 5'b00000}) + ROW_SIZE_W'(32);
+      FMT_INT4: return ROW_SIZE_W'({dim, 3'b000}) + ROW_SIZE_W'(8);
+      default: return ROW_SIZE_W'({dim, 4'b0000}) + ROW_SIZE_W'(16);
+    endcase
+  endfunction
+
+  function automatic logic [ROW_SIZE_W-1:0] row_bytes(fmt_e fmt, logic [DIM_W-1:0] dim);
+    return row_payload_bytes(fmt, dim) + (fmt_quantized(fmt) ? ROW_SIZE_W'(ROW_TRAILER_BYTES) : '0);
+  endfunction
+
+  function automatic logic [ROW_PITCH_W-1:0] row_pitch_units(fmt_e fmt, logic [DIM_W-1:0] dim);
+    return ROW_PITCH_W'((row_bytes(fmt, dim) + ROW_SIZE_W'(15)) >> 4);
+  endfunction
+
+  // 16-byte granules of row data in one released piece (32 FP32 elements or 64 of the others)
+  function automatic logic [2:0] piece_gran_shift(fmt_e fmt);
+    case (fmt)
+      FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return 3'd2;
+      FMT_INT4: return 3'd1;
+      default: return 3'd3;
+    endcase
+  endfunction
 
   typedef enum logic [1:0] {
     MODE_SUM  = 2'd0,
@@ -299,8 +342,7 @@ package fsh_pkg;
   endfunction
 
   // Chunk lane mask of the built lanes, packed from bit 0
-  function automatic logic [POOL_LANES-1:0] pool_built_mask(int lanes,
-                                                            logic [POOL_LANES-1:0] mask);
+  function automatic logic [POOL_LANES-1:0] pool_built_mask(int lanes, logic [POOL_LANES-1:0] mask);
     pool_built_mask = '0;
     for (int lane = 0; lane < lanes; lane++) begin
       pool_built_mask[lane] = mask[pool_lane_position(lanes, lane)];

@@ -319,12 +319,9 @@ module fsh_rob_win
                                    : ROB_PIECE_W'(slot_pieces_q[s] - PIECES_W'(1));
       head_last_piece[s] = (piece == piece_last);
 
-      // Granule of the first byte, eight per piece for 16- and 32-bit rows
-      case (slot_bag_q[s].fmt)
-        FMT_INT8: head_gran_off[s] = GRAN_OFF_W'(head_row[s].info.gran) + (GRAN_OFF_W'(piece) << 2);
-        FMT_INT4: head_gran_off[s] = GRAN_OFF_W'(head_row[s].info.gran) + (GRAN_OFF_W'(piece) << 1);
-        default: head_gran_off[s] = GRAN_OFF_W'(head_row[s].info.gran) + (GRAN_OFF_W'(piece) << 3);
-      endcase
+      // Granule of the first byte
+      head_gran_off[s] = GRAN_OFF_W'(head_row[s].info.gran) +
+          (GRAN_OFF_W'(piece) << piece_gran_shift(slot_bag_q[s].fmt));
       head_beats_left[s] = head_row[s].info.beats - ROW_BEATS_W'(head_gran_off[s] >> REL_GRAN_W);
       head_bad[s] = head_row[s].info.poison || head_row[s].rd_err;
 
@@ -441,7 +438,7 @@ module fsh_rob_win
         entry: rel_row.entry,
         beat: rel_row.info.beat + ROB_BEAT_W'(head_gran_off[rel_slot] >> REL_GRAN_W),
         reads: bad ? 2'd0 : ((beats_left >= ROW_BEATS_W'(3)) ? 2'd3 : beats_left[1:0]),
-        sb: !bad && ((rel_bag.fmt == FMT_INT8) || (rel_bag.fmt == FMT_INT4))
+        sb: !bad && fmt_quantized(rel_bag.fmt)
     };
   end
 

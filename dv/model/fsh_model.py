@@ -27,7 +27,10 @@ FMT_FP16 = 1
 FMT_BF16 = 2
 FMT_INT8 = 3
 FMT_INT4 = 4
-FORMAT_NAMES = {"fp32": FMT_FP32, "fp16": FMT_FP16, "bf16": FMT_BF16, "int8": FMT_INT8, "int4": FMT_INT4}
+FMT_FP8_E4M3 = 5
+FMT_FP8_E5M2 = 6
+FORMAT_NAMES = {"fp32": FMT_FP32, "fp16": FMT_FP16, "bf16": FMT_BF16, "int8": FMT_INT8, "int4": FMT_INT4,
+                "fp8_e4m3": FMT_FP8_E4M3, "fp8_e5m2": FMT_FP8_E5M2}
 
 MODE_SUM = 0
 MODE_MEAN = 1
@@ -174,6 +177,8 @@ def row_bytes(fmt, dim):
         FMT_BF16: 2 * dim,
         FMT_INT8: dim + 8,
         FMT_INT4: dim // 2 + 8,
+        FMT_FP8_E4M3: dim,
+        FMT_FP8_E5M2: dim,
     }[fmt]
 
 

@@ -64,7 +64,7 @@ module tb_cmd
     F_OUT_HIGH,
     F_TABLE_ALIGN,
     F_TABLE_HIGH,
-    F_FORMAT_5,
+    F_FORMAT_7,
     F_FORMAT_255,
     F_ENTRY_DIM,
     F_BASE_ALIGN,
@@ -438,7 +438,7 @@ module tb_cmd
       entry_s e;
       e.base = rand_addr();
       e.rows = $urandom;
-      e.format = 8'($urandom_range(4, 0));
+      e.format = 8'($urandom_range(6, 0));
       e.dim = j.desc.dim;
       e.index_addr = rand_addr();
       e.offset_addr = rand_addr();
@@ -469,7 +469,7 @@ module tb_cmd
       F_OUT_HIGH: j.desc.out_addr[48+$urandom_range(15)] = 1'b1;
       F_TABLE_ALIGN: j.desc.table_addr[5:0] = 6'($urandom_range(63, 1));
       F_TABLE_HIGH: j.desc.table_addr[63] = 1'b1;
-      F_FORMAT_5: j.entries[t].format = 8'd5;
+      F_FORMAT_7: j.entries[t].format = 8'd7;
       F_FORMAT_255: j.entries[t].format = 8'hFF;
       F_ENTRY_DIM: j.entries[t].dim = j.entries[t].dim ^ 16'h0010;
       F_BASE_ALIGN: j.entries[t].base[5:0] = 6'($urandom_range(63, 1));

@@ -152,7 +152,7 @@ package tb_cmd_pkg;
       foreach (entries[t]) begin
         entry_s e = entries[t];
         if (mem_err.exists(u64_t'(desc.table_addr >> 6) + t)) table_read_bad = 1;
-        if ((e.format > 4) || (e.dim != desc.dim) || !addr_ok(
+        if ((e.format > 6) || (e.dim != desc.dim) || !addr_ok(
                 e.base
             ) || !addr_ok(
                 e.index_addr
