@@ -8,8 +8,10 @@ from fractions import Fraction
 import ml_dtypes
 import numpy as np
 
-FP32, FP16, BF16, INT8, INT4 = range(5)
-FORMAT_NAMES = ["FP32", "FP16", "BF16", "INT8", "INT4"]
+FP32, FP16, BF16, INT8, INT4, FP8_E4M3, FP8_E5M2 = range(7)
+FORMAT_NAMES = ["FP32", "FP16", "BF16", "INT8", "INT4", "FP8 E4M3", "FP8 E5M2"]
+FP8_FORMATS = (FP8_E4M3, FP8_E5M2)
+FP8_TYPES = {FP8_E4M3: ml_dtypes.float8_e4m3fn, FP8_E5M2: ml_dtypes.float8_e5m2}
 END_RECORD = 0xFF
 
 LANES = 64
@@ -19,6 +21,8 @@ FP32_QNAN = 0x7FC00000
 FP32_MAX = 0x7F7FFFFF
 BATCHES = 16
 CROSS_CHECK_RATE = 1e-3
+GRANULES = 4
+GRANULES_GIVEN = 1 << 31
 
 # Scale and bias classes, named in the testbench's messages
 CLASS_NAMES = ["special", "random", "moderate", "subnormal", "tiny", "huge", "overflow",
@@ -37,6 +41,11 @@ FP16_SPECIALS = [0x0000, 0x8000, 0x0001, 0x8001, 0x03FF, 0x0400, 0x7BFF, 0xFBFF,
                  0xFC00, 0x7C01, 0x7E00, 0xFE00, 0xFFFF]
 BF16_SPECIALS = [0x0000, 0x8000, 0x0001, 0x8001, 0x007F, 0x0080, 0x7F7F, 0xFF7F, 0x7F80,
                  0xFF80, 0x7F81, 0x7FC0, 0xFFC0, 0xFFFF]
+FP8_SPECIALS = {
+    FP8_E4M3: [0x00, 0x80, 0x01, 0x81, 0x07, 0x87, 0x08, 0x88, 0x7E, 0xFE, 0x7F, 0xFF, 0x38],
+    FP8_E5M2: [0x00, 0x80, 0x01, 0x81, 0x03, 0x83, 0x04, 0x84, 0x7B, 0xFB, 0x7C, 0xFC, 0x7D,
+               0x7E, 0x7F, 0xFD, 0xFE, 0xFF, 0x3C],
+}
 
 
 def f32(bits):
@@ -54,7 +63,8 @@ def canonical(bits):
 
 
 def row_size(fmt, dim):
-    return {FP32: 4 * dim, FP16: 2 * dim, BF16: 2 * dim, INT8: dim + 8, INT4: dim // 2 + 8}[fmt]
+    return {FP32: 4 * dim, FP16: 2 * dim, BF16: 2 * dim, INT8: dim + 8, INT4: dim // 2 + 8,
+            FP8_E4M3: dim, FP8_E5M2: dim}[fmt]
 
 
 def check_host():
@@ -233,18 +243,29 @@ class Generator:
 class Rows:
     """Rows of one format and one D, with header, image and expected lanes."""
 
-    def __init__(self, fmt, dim, images, expected, scales=None, biases=None, classes=None):
+    def __init__(self, fmt, dim, images, expected, scales=None, biases=None, classes=None,
+                 granules=None):
         count = images.shape[0]
         zeros = np.zeros(count, dtype=np.uint32)
         scales = zeros if scales is None else scales
         biases = zeros if biases is None else biases
         classes = np.full(count, FLOAT | FLOAT << 4, dtype=np.uint32) if classes is None else classes
+        placement = zeros if granules is None else granule_word(granules)
         header = np.stack([
             np.full(count, fmt | (dim // DIM_STEP - 1) << 8, dtype=np.uint32) | classes.astype(np.uint32) << 16,
-            scales, biases, zeros], axis=1).astype(">u4").view(np.uint8)
+            scales, biases, placement], axis=1).astype(">u4").view(np.uint8)
         self.records = np.concatenate(
             [header, images.astype(np.uint8), expected.astype(">u4").view(np.uint8)], axis=1)
         assert images.shape[1] == row_size(fmt, dim)
+
+
+def granule_word(granules):
+    """Header word that fixes the granule of every chunk, two bits a chunk."""
+    granules = np.asarray(granules, dtype=np.uint32)
+    word = np.full(granules.shape[0], GRANULES_GIVEN, dtype=np.uint32)
+    for chunk in range(granules.shape[1]):
+        word |= granules[:, chunk] << (2 * chunk)
+    return word
 
 
 def quantized_image(codes, scales, biases, fmt):
@@ -306,6 +327,58 @@ def half_rows(gen, fmt, codes, dim):
     return Rows(fmt, dim, codes.astype("<u2").view(np.uint8), expected)
 
 
+def fp8_widen(fmt, codes):
+    """FP8 codes widened by ml_dtypes, every NaN made canonical."""
+    widened = np.asarray(codes, dtype=np.uint8).view(FP8_TYPES[fmt]).astype(np.float32)
+    return canonical(bits32(widened))
+
+
+def fp8_decode(fmt, code):
+    """FP32 encoding of one FP8 code, decoded from its fields."""
+    mantissa_bits, bias = (3, 7) if fmt == FP8_E4M3 else (2, 15)
+    sign = code >> 7
+    exponent = (code >> mantissa_bits) & ((1 << (7 - mantissa_bits)) - 1)
+    mantissa = code & ((1 << mantissa_bits) - 1)
+    top = (1 << (7 - mantissa_bits)) - 1
+    if fmt == FP8_E4M3 and exponent == top and mantissa == (1 << mantissa_bits) - 1:
+        return FP32_QNAN
+    if fmt == FP8_E5M2 and exponent == top:
+        return FP32_QNAN if mantissa else sign << 31 | 0x7F800000
+    if exponent == 0:
+        value = Fraction(mantissa, 1 << mantissa_bits) * Fraction(2) ** (1 - bias)
+    else:
+        value = Fraction((1 << mantissa_bits) + mantissa, 1 << mantissa_bits) * \
+            Fraction(2) ** (exponent - bias)
+    return round_fp32(-value if sign else value, sign)
+
+
+def check_fp8_widening():
+    """Stop unless ml_dtypes and the field decoding agree on every code."""
+    codes = np.arange(256)
+    for fmt in FP8_FORMATS:
+        widened = fp8_widen(fmt, codes)
+        for code in codes:
+            decoded = fp8_decode(fmt, int(code))
+            if int(widened[code]) != decoded:
+                sys.exit(f"deq_vectors: {FORMAT_NAMES[fmt]} code {int(code):02x} widens to "
+                         f"{int(widened[code]):08x} by ml_dtypes, {decoded:08x} by its fields")
+        print(f"deq_vectors: {FORMAT_NAMES[fmt]}, ml_dtypes and the field decoding agree "
+              f"on all 256 codes")
+
+
+def fp8_rows(fmt, codes, granules=None):
+    codes = np.asarray(codes, dtype=np.uint8)
+    return Rows(fmt, codes.shape[1], codes, fp8_widen(fmt, codes), granules=granules)
+
+
+def fp8_random_rows(gen, fmt, count, dim):
+    """Rows of random codes with a share of special codes."""
+    codes = gen.rng.integers(0, 256, (count, dim))
+    special = gen.rng.random((count, dim)) < 0.2
+    codes[special] = gen.rng.choice(FP8_SPECIALS[fmt], int(special.sum()))
+    return fp8_rows(fmt, codes)
+
+
 def fp32_rows(gen, count, dim):
     classes = gen.draw_classes(count * dim, {SPECIAL: 20, RANDOM: 40, MODERATE: 20,
                                              SUBNORMAL: 10, TINY: 5, HUGE: 5})
@@ -324,13 +397,19 @@ def batch_rows(gen, batch, args):
     for _ in range(share(args.int8_partial_rows)):
         groups.append(int8_partial_row(gen, random_dim(gen)))
 
-    # INT4 and FP32 rows of random D, grouped by D
-    for fmt, total in ((INT4, args.int4_rows), (FP32, args.fp32_rows)):
+    # INT4, FP32 and FP8 rows of random D, grouped by D
+    for fmt, total in ((INT4, args.int4_rows), (FP32, args.fp32_rows), (FP8_E4M3, args.fp8_rows),
+                       (FP8_E5M2, args.fp8_rows)):
         dims = np.array([random_dim(gen) for _ in range(share(total))])
         dims[: min(4, dims.size)] = D_MAX
         for dim in np.unique(dims):
             rows = int((dims == dim).sum())
-            groups.append(int4_rows(gen, rows, int(dim)) if fmt == INT4 else fp32_rows(gen, rows, int(dim)))
+            if fmt == INT4:
+                groups.append(int4_rows(gen, rows, int(dim)))
+            elif fmt == FP32:
+                groups.append(fp32_rows(gen, rows, int(dim)))
+            else:
+                groups.append(fp8_random_rows(gen, fmt, rows, int(dim)))
 
     # Every FP16 and BF16 code once at D = 256, the codes spread over the batches
     for fmt in (FP16, BF16):
@@ -342,7 +421,11 @@ def batch_rows(gen, batch, args):
             pool = np.concatenate([gen.rng.integers(0, 65536, dim), specials])
             groups.append(half_rows(gen, fmt, gen.rng.choice(pool, dim), dim))
 
-    # Release the rows in segments of up to eight of one group
+    return shuffled_segments(gen, groups)
+
+
+def shuffled_segments(gen, groups):
+    """Release the rows in segments of up to eight of one group, the segments shuffled."""
     segments = []
     for group in groups:
         records = group.records
@@ -355,6 +438,44 @@ def batch_rows(gen, batch, args):
     return b"".join(segments[i].tobytes() for i in order), sum(g.records.shape[0] for g in groups)
 
 
+def fp8_code_groups(gen, fmt):
+    """Every code on every lane at every granule, then whole and partial rows.
+
+    Row k of D = 64 holds code (k + l) mod 256 in lane l and sits at granule
+    k / 256, so 1,024 rows cover each code, lane and granule once.
+    """
+    lanes = np.arange(LANES)
+    rows = np.arange(GRANULES * 256)
+    codes = (rows[:, None] + lanes[None, :]) % 256
+    groups = [fp8_rows(fmt, codes, granules=(rows // 256)[:, None])]
+
+    # Rotate the codes through the four chunks of D = 256 at random granules
+    rows = np.arange(256)
+    codes = (rows[:, None] + np.arange(D_MAX)[None, :]) % 256
+    granules = gen.rng.integers(0, GRANULES, (rows.size, D_MAX // LANES))
+    groups.append(fp8_rows(fmt, codes, granules=granules))
+
+    # Random codes at every D, so last chunks are partial
+    for dim in range(DIM_STEP, D_MAX + 1, DIM_STEP):
+        groups.append(fp8_random_rows(gen, fmt, 4, dim))
+    return groups
+
+
+def write_fp8_codes(args):
+    gen = Generator(args.seed)
+    groups = []
+    for fmt in FP8_FORMATS:
+        groups += fp8_code_groups(gen, fmt)
+    data, rows = shuffled_segments(gen, groups)
+    with open(args.out, "wb") as out:
+        out.write(data)
+        out.write(np.array([END_RECORD, 0, 0, 0], dtype=">u4").tobytes())
+    per_format = rows // len(FP8_FORMATS)
+    print(f"deq_vectors: seed {args.seed}, {rows} FP8 rows, {per_format} of each encoding: "
+          f"1024 rows of every code on every lane and granule, 256 rotated rows of D = 256 "
+          f"and 4 random rows at each D")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
@@ -362,12 +483,19 @@ def main():
     parser.add_argument("--int8-partial-rows", type=int, default=2000)
     parser.add_argument("--int4-rows", type=int, default=20000)
     parser.add_argument("--fp32-rows", type=int, default=2000)
+    parser.add_argument("--fp8-rows", type=int, default=1000, help="rows of each FP8 encoding")
+    parser.add_argument("--fp8-codes", action="store_true",
+                        help="write only the FP8 rows that put every code on every lane")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.int8_rows < 64 * BATCHES:
         sys.exit("deq_vectors: at least 1,024 INT8 rows are needed to put every code on every lane")
 
     check_host()
+    check_fp8_widening()
+    if args.fp8_codes:
+        write_fp8_codes(args)
+        return
     gen = Generator(args.seed)
     gen.codes = {fmt: gen.rng.permutation(65536) for fmt in (FP16, BF16)}
     rows = 0
@@ -381,7 +509,7 @@ def main():
 
     print(f"deq_vectors: seed {args.seed}, {rows} rows, {args.int8_rows} INT8 rows of D = 256, "
           f"{args.int8_partial_rows} INT8 and {args.int4_rows} INT4 rows of random D, "
-          f"one (scale, bias) pair each")
+          f"one (scale, bias) pair each, {args.fp8_rows} rows of each FP8 encoding")
     print("deq_vectors: scale classes " + ", ".join(
         f"{CLASS_NAMES[c]} {n}" for c, n in enumerate(gen.scale_classes) if n))
     print("deq_vectors: bias classes " + ", ".join(

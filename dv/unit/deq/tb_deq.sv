@@ -9,7 +9,8 @@ module tb_deq
   localparam int GRAN_BYTES = 16;
   localparam int ROW_BYTES_MAX = 4 * DEFAULT_D_MAX;
   localparam int END_RECORD = 8'hff;
-  localparam int FORMATS = 5;
+  localparam int FORMATS = 7;
+  localparam int FP8_ENCODINGS = 2;
   localparam int GRANULES = 4;
   localparam int CODES8 = 256;
   localparam int CODES4 = 16;
@@ -20,6 +21,9 @@ module tb_deq
   localparam int RESET_ROW = 50000;
   localparam int RESET_CYCLES = 3;
   localparam int REPORT_ROWS = 25000;
+  localparam int CODES_RESET_ROW = 1000;
+  localparam int CODES_REPORT_ROWS = 500;
+  localparam logic [31:0] GRANULES_GIVEN = 32'h8000_0000;
   localparam int SHOWN_ERRORS = 10;
 
   // Piece in the release register or in the pipeline
@@ -36,7 +40,9 @@ module tb_deq
   // because Verilator inlines module tasks at every call and unrolls their lane
   // loops there, which took the build past two minutes.
   class deq_bench;
-    string format_names[FORMATS] = '{"FP32", "FP16", "BF16", "INT8", "INT4"};
+    string format_names[FORMATS] = '{
+        "FP32", "FP16", "BF16", "INT8", "INT4", "FP8 E4M3", "FP8 E5M2"
+    };
     string class_names[12] = '{
         "special",
         "random",
@@ -55,6 +61,8 @@ module tb_deq
     // Vector file and the current row
     int fd;
     bit file_done;
+    bit fp8_codes;
+    int report_rows;
     logic [7:0] row_image[ROW_BYTES_MAX];
     logic [31:0] expect_words[DEFAULT_D_MAX];
 
@@ -84,12 +92,16 @@ module tb_deq
     bit int8_seen[CODES8][POOL_LANES];
     bit int4_seen[CODES4][POOL_LANES];
     bit half_seen[2][CODES16];
+    bit fp8_seen[FP8_ENCODINGS][CODES8][POOL_LANES][GRANULES];
+    bit fp8_failed[FP8_ENCODINGS][CODES8];
     int gran_seen[FORMATS][GRANULES];
 
-    function new(string path);
+    function new(string path, bit codes_run);
       fd = $fopen(path, "rb");
       if (fd == 0) $fatal(1, "FAIL deq: cannot open %s", path);
-      $display("deq: reading %s", path);
+      fp8_codes = codes_run;
+      report_rows = codes_run ? CODES_REPORT_ROWS : REPORT_ROWS;
+      $display("deq: reading %s%s", path, codes_run ? ", FP8 codes" : "");
       pick_pattern();
     endfunction
 
@@ -103,6 +115,7 @@ module tb_deq
         FMT_FP32: return 4 * dim;
         FMT_FP16, FMT_BF16: return 2 * dim;
         FMT_INT8: return dim + 8;
+        FMT_FP8_E4M3, FMT_FP8_E5M2: return dim;
         default: return dim / 2 + 8;
       endcase
     endfunction
@@ -112,7 +125,7 @@ module tb_deq
       case (fmt)
         FMT_FP32: return (chunk * POOL_LANES + half * POOL_LANES / 2) * 4;
         FMT_FP16, FMT_BF16: return chunk * POOL_LANES * 2;
-        FMT_INT8: return chunk * POOL_LANES;
+        FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return chunk * POOL_LANES;
         default: return chunk * POOL_LANES / 2;
       endcase
     endfunction
@@ -123,7 +136,7 @@ module tb_deq
       case (piece.ctl.fmt)
         FMT_FP32: return piece.data[8*(start+4*(lane%(POOL_LANES/2)))+:32];
         FMT_FP16, FMT_BF16: return 32'(piece.data[8*(start+2*lane)+:16]);
-        FMT_INT8: return 32'(piece.data[8*(start+lane)+:8]);
+        FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return 32'(piece.data[8*(start+lane)+:8]);
         default: return 32'(piece.data[8*(start+lane/2)+4*(lane%2)+:4]);
       endcase
     endfunction
@@ -139,7 +152,7 @@ module tb_deq
       rel_t piece = random_piece();
       int dim_code = $urandom_range((1 << DIM_W) - 1);
       int chunk = $urandom_range(dim_code / 4);
-      piece.ctl.fmt = fmt_e'($urandom_range(FMT_INT4));
+      piece.ctl.fmt = fmt_e'($urandom_range(FMT_FP8_E5M2));
       piece.ctl.meta.dim = DIM_W'(dim_code);
       piece.ctl.chunk = CHUNK_W'(chunk);
       piece.ctl.half = piece.ctl.fmt == FMT_FP32 && dim_code >= 4 * chunk + 2 && 1'($urandom);
@@ -148,7 +161,7 @@ module tb_deq
 
     // Cut one piece of the current row
     function piece_item make_piece(int fmt, int dim_code, int chunk, int half, logic [31:0] scale,
-                                   logic [31:0] bias, int classes);
+                                   logic [31:0] bias, int classes, logic [31:0] placement);
       piece_item item = new();
       int gran = $urandom_range(GRANULES - 1);
       int offset = piece_offset(fmt, chunk, half);
@@ -162,6 +175,7 @@ module tb_deq
       piece.ctl.half = half[0];
       piece.ctl.empty = 1'b0;
       piece.ctl.poison = 1'b0;
+      if (placement & GRANULES_GIVEN) gran = int'(placement[2*chunk+:2]);
       piece.gran = REL_GRAN_W'(gran);
       if (fmt == FMT_INT8 || fmt == FMT_INT4) begin
         piece.scale = scale;
@@ -205,6 +219,7 @@ module tb_deq
       int classes;
       logic [31:0] scale;
       logic [31:0] bias;
+      logic [31:0] placement;
       int count;
       int size;
 
@@ -221,6 +236,7 @@ module tb_deq
       classes = int'(header[119:112]);
       scale = header[95:64];
       bias = header[63:32];
+      placement = header[31:0];
       dim = (dim_code + 1) * DIM_STEP;
       if (dim > DEFAULT_D_MAX) $fatal(1, "FAIL deq: row %0d has D %0d", rows_read, dim);
       size = row_size(fmt, dim);
@@ -230,7 +246,7 @@ module tb_deq
       if (count != 4 * dim) $fatal(1, "FAIL deq: row %0d expected lanes cut short", rows_read);
       rows_read++;
       rows_by_format[fmt]++;
-      if (rows_read % REPORT_ROWS == 0) begin
+      if (rows_read % report_rows == 0) begin
         $display("deq: %0d rows read, %0d pieces checked, cycle %0d", rows_read, pieces_checked,
                  cycle);
       end
@@ -239,10 +255,10 @@ module tb_deq
       for (int chunk = 0; chunk * POOL_LANES < dim; chunk++) begin
         if (fmt == FMT_FP32 && dim_code >= 4 * chunk + 2) begin
           int first = $urandom_range(1);
-          queue_piece(make_piece(fmt, dim_code, chunk, first, scale, bias, classes));
-          queue_piece(make_piece(fmt, dim_code, chunk, 1 - first, scale, bias, classes));
+          queue_piece(make_piece(fmt, dim_code, chunk, first, scale, bias, classes, placement));
+          queue_piece(make_piece(fmt, dim_code, chunk, 1 - first, scale, bias, classes, placement));
         end else begin
-          queue_piece(make_piece(fmt, dim_code, chunk, 0, scale, bias, classes));
+          queue_piece(make_piece(fmt, dim_code, chunk, 0, scale, bias, classes, placement));
         end
       end
     endfunction
@@ -288,6 +304,9 @@ module tb_deq
         if (item.mask[lane] && out.data[32*lane+:32] !== item.expect_data[32*lane+:32]) begin
           error($sformatf("%s: got %h, expected %h", describe(item, lane), out.data[32*lane+:32],
                           item.expect_data[32*lane+:32]));
+          if (fmt_fp8(item.piece.ctl.fmt)) begin
+            fp8_failed[int'(item.piece.ctl.fmt)-FMT_FP8_E4M3][lane_code(item.piece, lane)] = 1'b1;
+          end
         end
       end
       if (!en) return;
@@ -310,6 +329,10 @@ module tb_deq
             FMT_INT4: int4_seen[code[3:0]][lane] = 1'b1;
             FMT_FP16: half_seen[0][code[15:0]] = 1'b1;
             FMT_BF16: half_seen[1][code[15:0]] = 1'b1;
+            FMT_FP8_E4M3, FMT_FP8_E5M2: begin
+              int encoding = int'(item.piece.ctl.fmt) - FMT_FP8_E4M3;
+              fp8_seen[encoding][code[7:0]][lane][item.piece.gran] = 1'b1;
+            end
             default: ;
           endcase
         end
@@ -421,33 +444,88 @@ module tb_deq
       if (!condition) error($sformatf("coverage: %s", message));
     endfunction
 
+    // Count the FP8 codes, code and lane pairs, and pairs at each granule seen
+    function void fp8_counts(int encoding, output int codes, output int pairs, output int triples,
+                             output string failed);
+      codes = 0;
+      pairs = 0;
+      triples = 0;
+      failed = "";
+      for (int code = 0; code < CODES8; code++) begin
+        bit code_seen = 1'b0;
+        for (int lane = 0; lane < POOL_LANES; lane++) begin
+          bit lane_seen = 1'b0;
+          for (int g = 0; g < GRANULES; g++) begin
+            triples += int'(fp8_seen[encoding][code][lane][g]);
+            lane_seen |= fp8_seen[encoding][code][lane][g];
+          end
+          pairs += int'(lane_seen);
+          code_seen |= lane_seen;
+        end
+        codes += int'(code_seen);
+        if (fp8_failed[encoding][code]) failed = $sformatf("%s %02h", failed, code);
+      end
+    endfunction
+
     // Summary and coverage
     function void report(int resets);
       int int8_missing = 0;
       int int4_missing = 0;
       int half_missing[2] = '{0, 0};
+      int fp8_codes_seen[FP8_ENCODINGS];
+      int fp8_pairs[FP8_ENCODINGS];
+      int fp8_triples[FP8_ENCODINGS];
+      string fp8_failures[FP8_ENCODINGS];
       foreach (int8_seen[code, lane]) int8_missing += int'(!int8_seen[code][lane]);
       foreach (int4_seen[code, lane]) int4_missing += int'(!int4_seen[code][lane]);
       foreach (half_seen[f, code]) half_missing[f] += int'(!half_seen[f][code]);
-      $display("deq: %0d rows (FP32 %0d, FP16 %0d, BF16 %0d, INT8 %0d, INT4 %0d)", rows_read,
-               rows_by_format[FMT_FP32], rows_by_format[FMT_FP16], rows_by_format[FMT_BF16],
-               rows_by_format[FMT_INT8], rows_by_format[FMT_INT4]);
+      $display("deq: %0d rows (FP32 %0d, FP16 %0d, BF16 %0d, INT8 %0d, INT4 %0d, FP8 E4M3 %0d, FP8 E5M2 %0d)",
+               rows_read, rows_by_format[FMT_FP32], rows_by_format[FMT_FP16], rows_by_format[FMT_BF16], rows_by_format[FMT_INT8], rows_by_format[FMT_INT4],
+               rows_by_format[FMT_FP8_E4M3], rows_by_format[FMT_FP8_E5M2]);
       $display("deq: %0d pieces taken, %0d checked, %0d poisoned or empty, %0d requeued by the reset",
                pieces_taken, pieces_checked, pieces_unchecked, requeued);
-      $display("deq: lanes checked FP32 %0d, FP16 %0d, BF16 %0d, INT8 %0d, INT4 %0d",
+      $display("deq: lanes checked FP32 %0d, FP16 %0d, BF16 %0d, INT8 %0d, INT4 %0d, FP8 E4M3 %0d, FP8 E5M2 %0d",
                lanes_checked[FMT_FP32], lanes_checked[FMT_FP16], lanes_checked[FMT_BF16],
-               lanes_checked[FMT_INT8], lanes_checked[FMT_INT4]);
+               lanes_checked[FMT_INT8], lanes_checked[FMT_INT4], lanes_checked[FMT_FP8_E4M3],
+               lanes_checked[FMT_FP8_E5M2]);
       $display("deq: %0d cycles, %0d stalled, %0d bubbles", cycle, stall_cycles, bubble_cycles);
-      $display("deq: INT8 %0d and INT4 %0d code and lane pairs missed, FP16 %0d and BF16 %0d codes missed",
-               int8_missing, int4_missing, half_missing[0], half_missing[1]);
-      require(int8_missing == 0, "every INT8 code on every lane");
-      require(int4_missing == 0, "every INT4 code on every lane");
-      require(half_missing[0] == 0 && half_missing[1] == 0, "every FP16 and BF16 code");
+      for (int e = 0; e < FP8_ENCODINGS; e++) begin
+        fp8_counts(e, fp8_codes_seen[e], fp8_pairs[e], fp8_triples[e], fp8_failures[e]);
+        $display("deq: %s, %0d of %0d codes checked, %0d of %0d code and lane pairs, %0d of %0d at every granule",
+                 format_names[FMT_FP8_E4M3+e], fp8_codes_seen[e], CODES8, fp8_pairs[e],
+                 CODES8 * POOL_LANES, fp8_triples[e], CODES8 * POOL_LANES * GRANULES);
+        if (fp8_failures[e] != "") begin
+          $display("deq: %s codes with a wrong lane:%s", format_names[FMT_FP8_E4M3+e],
+                   fp8_failures[e]);
+        end
+      end
       require(resets == 1, "a reset in mid-run");
       require(stall_cycles > 0 && bubble_cycles > 0, "stalls and bubbles");
       require(pieces_unchecked > 0, "poisoned and empty pieces");
+
+      // The FP8 codes run needs every code on every lane at every granule
+      if (fp8_codes) begin
+        for (int e = 0; e < FP8_ENCODINGS; e++) begin
+          require(fp8_triples[e] == CODES8 * POOL_LANES * GRANULES,
+                  $sformatf("every %s code on every lane at every granule",
+                            format_names[FMT_FP8_E4M3+e]));
+        end
+        for (int f = 0; f < FORMATS; f++) begin
+          require(fmt_fp8(fmt_e'(f)) == (rows_by_format[f] > 0),
+                  $sformatf("%s rows only in FP8 formats", format_names[f]));
+        end
+      end else begin
+        $display("deq: INT8 %0d and INT4 %0d code and lane pairs missed, FP16 %0d and BF16 %0d codes missed",
+                 int8_missing, int4_missing, half_missing[0], half_missing[1]);
+        require(int8_missing == 0, "every INT8 code on every lane");
+        require(int4_missing == 0, "every INT4 code on every lane");
+        require(half_missing[0] == 0 && half_missing[1] == 0, "every FP16 and BF16 code");
+        for (int f = 0; f < FORMATS; f++) begin
+          require(rows_by_format[f] > 0, $sformatf("%s rows", format_names[f]));
+        end
+      end
       for (int f = 0; f < FORMATS; f++) begin
-        require(rows_by_format[f] > 0, $sformatf("%s rows", format_names[f]));
+        if (rows_by_format[f] == 0) continue;
         for (int g = 0; g < GRANULES; g++)
         require(gran_seen[f][g] > 0, $sformatf("%s granule %0d", format_names[f], g));
       end
@@ -497,8 +575,12 @@ module tb_deq
 
   initial begin
     string path;
+    bit fp8_codes;
+    int reset_row;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "FAIL deq: no +vectors= file given");
-    bench = new(path);
+    fp8_codes = $test$plusargs("fp8_codes");
+    reset_row = fp8_codes ? CODES_RESET_ROW : RESET_ROW;
+    bench = new(path, fp8_codes);
 
     rst_n = 1'b0;
     pool_pipe_en = 1'b0;
@@ -518,7 +600,7 @@ module tb_deq
       end
 
       // Reset once in mid-run with pieces in the pipeline
-      if (resets == 0 && bench.rows_read >= RESET_ROW && bench.flight.size() > 2) begin
+      if (resets == 0 && bench.rows_read >= reset_row && bench.flight.size() > 2) begin
         @(negedge clk) rst_n = 1'b0;
         bench.requeue();
         #0.1;

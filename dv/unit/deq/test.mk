@@ -12,6 +12,7 @@ DEQ_RTL      := rtl/fsh_pkg.sv rtl/fsh_lzc.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_r
 DEQ_CHK      := dv/chk/fsh_deq_chk.sv
 DEQ_TB       := $(DEQ_DIR)/tb_deq.sv
 DEQ_VECTORS  := $(DEQ_BUILD)/vectors.bin
+DEQ_FP8      := $(DEQ_BUILD)/fp8_codes.bin
 
 .PHONY: test-deq
 test-deq:
@@ -24,6 +25,16 @@ test-deq:
 	  -Mdir $(DEQ_BUILD)/obj -o tb_deq $(DEQ_RTL) $(DEQ_CHK) $(DEQ_TB) \
 	  > $(DEQ_BUILD)/build.log 2>&1 || \
 	  { cat $(DEQ_BUILD)/build.log; echo "FAIL deq: build"; exit 1; }
+	@echo "deq: writing FP8 code vectors, seed $(DEQ_GEN_SEED)"
+	@$(PYTHON) $(DEQ_DIR)/deq_vectors.py --fp8-codes --seed $(DEQ_GEN_SEED) --out $(DEQ_FP8) || \
+	  { echo "FAIL deq: FP8 code vectors"; exit 1; }
+	@echo "deq: running FP8 codes, seed $(DEQ_SIM_SEED)"
+	@{ $(DEQ_BUILD)/obj/tb_deq $(VLT_RUN) +verilator+seed+$(DEQ_SIM_SEED) +vectors=$(DEQ_FP8) +fp8_codes; \
+	   echo $$? > $(DEQ_BUILD)/run_fp8.rc; } 2>&1 | tee $(DEQ_BUILD)/run_fp8.log
+	@if [ "$$(cat $(DEQ_BUILD)/run_fp8.rc)" != 0 ] || ! grep -q '^PASS deq' $(DEQ_BUILD)/run_fp8.log || \
+	    grep -q '^ERROR\|^%Error\|Assertion failed' $(DEQ_BUILD)/run_fp8.log; then \
+	  echo "FAIL deq: FP8 codes"; exit 1; \
+	fi
 	@echo "deq: running, seed $(DEQ_SIM_SEED)"
 	@{ $(DEQ_BUILD)/obj/tb_deq $(VLT_RUN) +verilator+seed+$(DEQ_SIM_SEED) +vectors=$(DEQ_VECTORS); \
 	   echo $$? > $(DEQ_BUILD)/run.rc; } 2>&1 | tee $(DEQ_BUILD)/run.log
@@ -31,5 +42,5 @@ test-deq:
 	    grep -q '^ERROR\|^%Error\|Assertion failed' $(DEQ_BUILD)/run.log; then \
 	  echo "FAIL deq"; exit 1; \
 	fi
-	@rm -f $(DEQ_VECTORS)
+	@rm -f $(DEQ_VECTORS) $(DEQ_FP8)
 	@echo "PASS deq"
