@@ -13,8 +13,10 @@ from fractions import Fraction
 import ml_dtypes
 import numpy as np
 
-FP32, FP16, BF16, INT8, INT4 = range(5)
-FORMAT_NAMES = ["FP32", "FP16", "BF16", "INT8", "INT4"]
+FP32, FP16, BF16, INT8, INT4, FP8_E4M3, FP8_E5M2 = range(7)
+FORMAT_NAMES = ["FP32", "FP16", "BF16", "INT8", "INT4", "FP8_E4M3", "FP8_E5M2"]
+FORMATS = len(FORMAT_NAMES)
+FP8_TYPES = {FP8_E4M3: ml_dtypes.float8_e4m3fn, FP8_E5M2: ml_dtypes.float8_e5m2}
 SUM, MEAN, WSUM = range(3)
 MODE_NAMES = ["sum", "mean", "weighted"]
 ERR_NONE, ERR_OFFSET, ERR_IDX_RANGE, ERR_RD = 0, 3, 4, 5
@@ -40,6 +42,12 @@ BF16_SPECIALS = np.array([
     0x0000, 0x8000, 0x0001, 0x8001, 0x007F, 0x807F, 0x0080, 0x7F7F, 0xFF7F,
     0x7F80, 0xFF80, 0x7F81, 0x7FC0, 0xFFFF, 0x3F80,
 ], dtype=np.uint16)
+FP8_SPECIALS = {
+    FP8_E4M3: np.array([0x00, 0x80, 0x01, 0x81, 0x07, 0x87, 0x08, 0x7E, 0xFE, 0x7F, 0xFF, 0x38],
+                       dtype=np.uint8),
+    FP8_E5M2: np.array([0x00, 0x80, 0x01, 0x81, 0x03, 0x83, 0x04, 0x7B, 0xFB, 0x7C, 0xFC, 0x7D,
+                        0x7E, 0x7F, 0xFD, 0xFE, 0xFF, 0x3C], dtype=np.uint8),
+}
 SCALE_SPECIALS = np.array([
     0x00000000, 0x80000000, 0x00000001, 0x00400000, 0x7F7FFFFF, 0x7F800000,
     0xFF800000, 0x7FC00000, 0xBF800000, 0x3F800000,
@@ -72,7 +80,8 @@ def recip(length):
 
 
 def row_size(fmt, dim):
-    return {FP32: 4 * dim, FP16: 2 * dim, BF16: 2 * dim, INT8: dim + 8, INT4: dim // 2 + 8}[fmt]
+    return {FP32: 4 * dim, FP16: 2 * dim, BF16: 2 * dim, INT8: dim + 8, INT4: dim // 2 + 8,
+            FP8_E4M3: dim, FP8_E5M2: dim}[fmt]
 
 
 class Generator:
@@ -104,6 +113,9 @@ class Generator:
         if fmt == BF16:
             raw = self.random_float(dim).astype(ml_dtypes.bfloat16).view(np.uint16).copy()
             return self.sprinkle(raw, BF16_SPECIALS)
+        if fmt in FP8_TYPES:
+            raw = self.random_float(dim).astype(FP8_TYPES[fmt]).view(np.uint8).copy()
+            return self.sprinkle(raw, FP8_SPECIALS[fmt])
         if fmt == INT8:
             return self.rng.integers(0, 256, dim).astype(np.uint32)
         return self.rng.integers(0, 16, dim).astype(np.uint32)
@@ -129,6 +141,8 @@ class Generator:
             return raw.astype("<u4").tobytes()
         if fmt in (FP16, BF16):
             return raw.astype("<u2").tobytes()
+        if fmt in FP8_TYPES:
+            return raw.astype(np.uint8).tobytes()
         tail = np.array([scale, bias], dtype="<u4").tobytes()
         if fmt == INT8:
             return raw.astype(np.uint8).tobytes() + tail
@@ -144,6 +158,8 @@ class Generator:
                 values = raw.astype(np.uint16).view(np.float16).astype(np.float32)
             elif fmt == BF16:
                 values = f32(raw.astype(np.uint32) << 16)
+            elif fmt in FP8_TYPES:
+                values = raw.astype(np.uint8).view(FP8_TYPES[fmt]).astype(np.float32)
             else:
                 quant = raw.astype(np.float32)
                 values = (quant * f32(scale)) + f32(bias)
@@ -221,7 +237,7 @@ class Generator:
                  formats=None, long_rate=0.0):
         job = self.job % 4
         self.job += 1
-        table_formats = formats or [int(f) for f in self.rng.integers(0, 5, features - 1)]
+        table_formats = formats or [int(f) for f in self.rng.integers(0, FORMATS, features - 1)]
         dense_fmt = int(self.rng.choice([FP32, BF16]))
         out_bf16 = int(self.rng.integers(0, 2))
         dense_first = int(self.rng.integers(0, 2))
@@ -263,7 +279,7 @@ class Generator:
 
 
 def corner_phase(gen):
-    """Every FP16 and BF16 encoding, every quantized value, FP32 corners, and -0.0."""
+    """Every FP16, BF16 and FP8 encoding, every quantized value, FP32 corners, and -0.0."""
     gen.phase("corners")
     dim = D_MAX
     rows_per_bag = 8
@@ -284,10 +300,35 @@ def corner_phase(gen):
     raws = [gen.rng.choice(FP32_SPECIALS, dim).astype(np.uint32) for _ in range(4)]
     gen.bag(gen.meta(), 3, FP32, SUM, dim, 4, raws=raws)
 
+    # Every FP8 code in every mode, each row a permutation of the 256 codes
+    for fmt in FP8_TYPES:
+        for mode in (SUM, MEAN, WSUM):
+            raws = [gen.rng.permutation(256).astype(np.uint8) for _ in range(4)]
+            gen.bag(gen.meta(), 5, fmt, mode, dim, 4, raws=raws)
+
+    # NaN codes, opposite E5M2 infinities in one element, and a zero weight on an infinity
+    nan_codes = {FP8_E4M3: [0x7F, 0xFF], FP8_E5M2: [0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF]}
+    for fmt, codes in nan_codes.items():
+        raw = np.resize(np.array(codes + [0x00, 0x80, 0x01], dtype=np.uint8), 64)
+        for mode in (SUM, MEAN, WSUM):
+            gen.bag(gen.meta(), 6, fmt, mode, 64, 2, raws=[raw, raw[::-1].copy()],
+                    weights=[0x3F800000, 0xBF800000])
+    infinities = np.resize(np.array([0x7C, 0xFC], dtype=np.uint8), 64)
+    for mode in (SUM, MEAN, WSUM):
+        gen.bag(gen.meta(), 7, FP8_E5M2, mode, 64, 2, raws=[infinities, infinities[::-1].copy()],
+                weights=[0x3F800000, 0x3F800000])
+        gen.bag(gen.meta(), 7, FP8_E5M2, mode, 64, 3,
+                raws=[infinities, np.full(64, 0x3C, np.uint8), infinities],
+                weights=[0x3F800000, 0x3F800000, 0x3F800000])
+    for weight in (0x00000000, 0x80000000):
+        gen.bag(gen.meta(), 8, FP8_E5M2, WSUM, 64, 2,
+                raws=[infinities, np.full(64, 0x3C, np.uint8)], weights=[weight, 0x3F800000])
+
     # -0.0 survives the first row, the sum, the mean and the weight
     neg_zero = {FP32: np.full(64, NEG_ZERO, np.uint32), FP16: np.full(64, 0x8000, np.uint32),
                 BF16: np.full(64, 0x8000, np.uint32), INT8: np.zeros(64, np.uint32),
-                INT4: np.zeros(64, np.uint32)}
+                INT4: np.zeros(64, np.uint32), FP8_E4M3: np.full(64, 0x80, np.uint8),
+                FP8_E5M2: np.full(64, 0x80, np.uint8)}
     for fmt, raw in neg_zero.items():
         for mode in (SUM, MEAN, WSUM):
             for rows in (1, 3):
@@ -301,8 +342,8 @@ def sweep_phase(gen):
     gen.phase("sweep")
     for dim in range(DIM_STEP, D_MAX + 1, DIM_STEP):
         for mode in (SUM, MEAN, WSUM):
-            formats = [int(f) for f in gen.rng.permutation(5)]
-            gen.job_bags(dim, mode, samples=3, features=6, max_rows=5, empty_rate=0.15,
+            formats = [int(f) for f in gen.rng.permutation(FORMATS)]
+            gen.job_bags(dim, mode, samples=3, features=FORMATS + 1, max_rows=5, empty_rate=0.15,
                          poison_rate=0.04, formats=formats, long_rate=0.03)
 
 

@@ -19,6 +19,8 @@ module tb_pool
   localparam int DRAIN_CYCLES = 40;
   localparam int REPORT_CHUNKS = 1000;
   localparam int MEAN_SLOT = FP_MUL_STAGES + FP_ADD_STAGES + 1;
+  localparam int FORMATS = 7;
+  localparam int MODES = 3;
 
   typedef struct {
     int sample;
@@ -138,7 +140,8 @@ module tb_pool
   int ready_hold;
   int recent_bags[4];
   int max_distinct[CHUNKS_MAX+1];
-  int gran_seen[5][4];
+  int gran_seen[FORMATS][4];
+  int chunks_by_format[FORMATS][MODES];
   int exact_spacing;
   int stall_cycles;
   int empty_by_mode[3];
@@ -296,7 +299,7 @@ module tb_pool
     case (fmt)
       FMT_FP32: return (chunk * POOL_LANES + half * POOL_LANES / 2) * 4;
       FMT_FP16, FMT_BF16: return chunk * POOL_LANES * 2;
-      FMT_INT8: return chunk * POOL_LANES;
+      FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return chunk * POOL_LANES;
       default: return chunk * POOL_LANES / 2;
     endcase
   endfunction
@@ -696,6 +699,7 @@ module tb_pool
 
     chunks_done++;
     chunks_seen[b]++;
+    if (bags[b].rows > 0 && !chunk_poison[index]) chunks_by_format[bags[b].fmt][bags[b].mode]++;
     if (chunks_done % REPORT_CHUNKS == 0) begin
       $display("pool: %0d of %0d chunks checked, cycle %0d", chunks_done, chunk_data.size(), cycle);
     end
@@ -852,7 +856,12 @@ module tb_pool
     require(mean_neighbours > 0, "weighted piece next to a mean multiplier slot");
     for (int m = 0; m < 3; m++)
     require(empty_by_mode[m] > 0, $sformatf("empty bag in mode %0d", m));
-    for (int f = 0; f < 5; f++) begin
+    for (int f = 0; f < FORMATS; f++) begin
+      $display("pool: format %0d, %0d/%0d/%0d unpoisoned chunks with rows in sum/mean/weighted", f,
+               chunks_by_format[f][MODE_SUM], chunks_by_format[f][MODE_MEAN],
+               chunks_by_format[f][MODE_WSUM]);
+      for (int m = 0; m < MODES; m++)
+      require(chunks_by_format[f][m] > 0, $sformatf("format %0d in mode %0d", f, m));
       for (int g = 0; g < 4; g++)
       require(gran_seen[f][g] > 0, $sformatf("format %0d granule %0d", f, g));
     end
