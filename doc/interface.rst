@@ -316,7 +316,7 @@ Offset  Size    Field               Meaning
 ======  ======  ==================  ============================================
 0x00    8       ``base``            first row
 0x08    4       ``rows``            row count, unsigned
-0x0C    1       ``format``          0 FP32, 1 FP16, 2 BF16, 3 INT8, 4 INT4
+0x0C    1       ``format``          table format, 0 to 6
 0x0D    1       reserved            ignored
 0x0E    2       ``dim``             must equal the job's D
 0x10    8       ``index_addr``      index list
@@ -328,6 +328,29 @@ Offset  Size    Field               Meaning
 Table t of the array (t = 1 to T) is feature t. Feature 0 of every sample is
 the dense vector.
 
+Table formats
+-------------
+
+The ``format`` byte of a table entry selects how the table's rows are stored.
+
+==========  ============  ======================================================
+Code        Format        Element
+==========  ============  ======================================================
+0           FP32          IEEE 754 binary32
+1           FP16          IEEE 754 binary16
+2           BF16          bfloat16
+3           INT8          unsigned 8-bit value q with the row's scale and bias
+4           INT4          unsigned 4-bit value q with the row's scale and bias
+5           FP8 E4M3      OCP 8-bit floating point, E4M3
+6           FP8 E5M2      OCP 8-bit floating point, E5M2
+7 to 255    reserved      the job is rejected with ``DESC_INVALID``
+==========  ============  ======================================================
+
+Every table has its own format, so one job can use all seven formats. Each
+format can be used in every pooling mode, with INT32 and INT64 indices,
+with weights and with FP32 or BF16 output. The dense vector has only the
+two formats FP32 and BF16, selected by ``flags[5]``.
+
 Descriptor checks
 -----------------
 
@@ -337,7 +360,7 @@ when any of the following holds: ``batch`` is zero, ``tables`` is zero or
 above ``F_MAX`` - 1, ``dim`` is not a multiple of 16 in the range 16 to
 ``D_MAX``, the mode is 3, ``flags[7:6]`` is not zero, a base address in the
 descriptor is not 64-byte aligned or is at or above 2^48, a table ``format``
-is above 4, a table ``dim`` differs from the job's, or a table address is not
+is above 6, a table ``dim`` differs from the job's, or a table address is not
 64-byte aligned or at or above 2^48 (``weight_addr`` is checked in
 weighted-sum mode only). A rejected job reads no offsets, indices or rows and
 writes nothing. It still completes in ring order, with the error bit and the
@@ -367,18 +390,27 @@ Rows
 The row of index i is at ``base + i * pitch``. The pitch is the row size
 rounded up to 16 bytes.
 
-======  =================================  ==========================
-Format  Row contents                       Row size
-======  =================================  ==========================
-FP32    D elements                         4D
-FP16    D elements                         2D
-BF16    D elements                         2D
-INT8    D bytes, FP32 scale, FP32 bias     D + 8
-INT4    D/2 bytes, FP32 scale, FP32 bias   D/2 + 8
-======  =================================  ==========================
+==================  =================================  ==========================
+Format              Row contents                       Row size
+==================  =================================  ==========================
+FP32                D elements                         4D
+FP16                D elements                         2D
+BF16                D elements                         2D
+INT8                D bytes, FP32 scale, FP32 bias     D + 8
+INT4                D/2 bytes, FP32 scale, FP32 bias   D/2 + 8
+FP8 E4M3, E5M2      D bytes, element k in byte k       D
+==================  =================================  ==========================
 
 An INT4 byte holds element 2k in bits 3:0 and element 2k + 1 in bits 7:4.
-Quantized values q are unsigned (0 to 255 or 0 to 15).
+Quantized values q are unsigned (0 to 255 or 0 to 15). An FP8 row has no
+scale or bias, so its pitch is D bytes, which is a multiple of 16.
+
+A row of S bytes whose first byte is at byte o of its 64-byte beat is read
+in ceil((o + S) / 64) beats. When those beats cross a 4 KB boundary, the row
+is read as two bursts, and the first ends at the boundary. The rule is the
+same for every format. For example, row 31 of an FP8 table at 0x10000 with
+D = 128 is the 128 bytes up to 0x10FFF, read as one burst of two beats, and
+an FP8 row at D = 64 and o = 0 takes one beat where an INT8 row takes two.
 
 The dense vector of sample s is at ``dense_addr + s * D * size``, where size
 is 4 for FP32 and 2 for BF16 dense vectors.
@@ -407,6 +439,8 @@ inputs and results are kept. Every NaN produced is the canonical quiet NaN,
 Step                            Definition
 ==============================  ==================================================
 FP16, BF16 to FP32              exact widening, NaN becomes canonical
+FP8 E4M3, E5M2 to FP32          exact widening, NaN becomes canonical (see FP8
+                                encodings)
 INT8, INT4 dequantization       ``v = fp32(fp32(scale * q) + bias)``
 weighted term                   ``t = fp32(w * v)``
 pooling sum                     ``acc = t_0``, then ``acc = fp32(acc + t_i)`` for
@@ -428,6 +462,33 @@ In sum and mean mode the term is the row itself (``t = v``). The dense
 vector is a bag of one row in every mode, so it is neither weighted nor
 divided. The order of every sum is fixed, so the output does not depend on
 the order of memory responses or on any stall.
+
+FP8 encodings
+-------------
+
+Both FP8 formats use the encodings of the OCP 8-bit floating point
+specification. Bit 7 is the sign s, followed by the exponent field e and the
+mantissa field m, and a set sign negates the value.
+
+========================  ==================================  ==================================
+Property                  E4M3                                E5M2
+========================  ==================================  ==================================
+e and m                   bits 6:3 and 2:0                    bits 6:2 and 1:0
+exponent bias             7                                   15
+normal value (e > 0)      (1 + m/8) x 2^(e - 7)               (1 + m/4) x 2^(e - 15)
+subnormal value (e = 0)   m x 2^-9                            m x 2^-16
+largest finite value      448 (0x7E)                          57344 (0x7B)
+infinity                  none                                e = 31 and m = 0 (0x7C, 0xFC)
+NaN                       e = 15 and m = 7 only (0x7F, 0xFF)  e = 31 and m > 0 (0x7D to 0x7F,
+                                                              0xFD to 0xFF)
+========================  ==================================  ==================================
+
+Every FP8 value, subnormals included, is a normal FP32 number or zero, so
+each element converts to FP32 exactly. A NaN element of either format
+becomes the canonical NaN 0x7FC00000 whatever its sign and mantissa. An E5M2
+infinity stays infinite with its sign, and a negative zero stays negative
+zero. From there an FP8 element is pooled like an element of any other
+format.
 
 Errors
 ======
