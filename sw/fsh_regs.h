@@ -84,7 +84,9 @@ enum fsh_format {
   FSH_FMT_FP16 = 1,
   FSH_FMT_BF16 = 2,
   FSH_FMT_INT8 = 3,
-  FSH_FMT_INT4 = 4
+  FSH_FMT_INT4 = 4,
+  FSH_FMT_FP8_E4M3 = 5,
+  FSH_FMT_FP8_E5M2 = 6
 };
 
 enum fsh_mode {
