@@ -174,12 +174,31 @@ check, product of index and pitch in 16-byte units (32 by 7 bits), address
 (48-bit add), and then beats and scale position. The rows enter an 8-entry
 output FIFO, and the stage issues only with room for every row in flight.
 
+The row sizes of every format, dense rows included, come from functions of
+``fsh_pkg`` that follow the interface specification, section Rows. The
+issuer and the reorder buffer take the row's size in beats from ``beats``,
+so no other unit computes a row size.
+
+=======================  ================================================  ==============
+Function                 Result                                            Stage
+=======================  ================================================  ==============
+``row_pitch_units``      pitch in 16-byte units, the row size rounded up   product
+``row_bytes``            row size in bytes, scale and bias included        beats
+``row_payload_bytes``    bytes of the elements, so the offset of the       scale position
+                         scale in the row
+``fmt_quantized``        set for INT8 and INT4, gives ``sb_en``            scale position
+=======================  ================================================  ==============
+
+An FP8 row is D bytes with no scale or bias, so its pitch is D and
+``sb_en`` is clear.
+
 ========================  =======================================================
 Field                     Value
 ========================  =======================================================
 ``addr``                  ``base + index * pitch``, or the dense row address
-``beats``                 beats from the beat holding ``addr`` to the row's last byte
-``sb_en``                 set for INT8 and INT4 rows
+``beats``                 beats from the beat holding ``addr`` to the row's last byte,
+                          ceil((o + ``row_bytes``) / 64) at byte offset o in the beat
+``sb_en``                 set for INT8 and INT4 rows, clear for every other format
 ``sb_beat``, ``sb_word``  beat and 8-byte word of ``addr + D`` (INT8) or
                           ``addr + D/2`` (INT4), zero when ``sb_en`` is clear
 ``weight``                the weight in weighted-sum mode, 1.0 otherwise
@@ -322,7 +341,7 @@ buffer and the RAMs run in every test.
 =================  ====================================================================
 Suite              Content
 =================  ====================================================================
-``mixed``          23 jobs per seed, B up to 300, T up to 63, every format and mode,
+``mixed``          23 jobs per seed, B up to 300, T up to 63, FP32 to INT4 in every mode,
                    INT32 and INT64, empty bags, decreasing, negative and too large
                    offsets, indices equal to ``rows``, negative and above 2^32,
                    tables with no rows, failing offset, index and weight beats, mean
@@ -337,5 +356,6 @@ Suite              Content
 ``sweep``          rate measurements at 63 tables, printed only
 =================  ====================================================================
 
-Bags longer than about 5,000 lookups are not simulated. The counters that
-carry lengths and beat counts are sized for 2^32 - 1 lookups.
+The model draws no FP8 tables, so this test does not exercise the FP8 row
+size and pitch. Bags longer than about 5,000 lookups are not simulated. The
+counters that carry lengths and beat counts are sized for 2^32 - 1 lookups.
