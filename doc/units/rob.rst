@@ -17,6 +17,12 @@ will need: a row-table entry, consecutive data-store beats on one port and
 one ID on that port (two when the row crosses a 4 KB page). The issuer keeps
 these as credits and takes them in the cycle it accepts the request.
 
+The row's size in beats is the ``beats`` field of the row request, which the
+index fetch computes for every format. The issuer takes the data-store
+credit, the 4 KB split and the burst lengths from it, and passes it to the
+reorder buffer with the allocation as the number of beats the row expects.
+Neither unit computes a row size of its own.
+
 =====================  ==============  ===========================================
 Credit                 Reset value     Returned by
 =====================  ==============  ===========================================
@@ -85,6 +91,11 @@ every beat, so beats of different IDs may interleave freely. The scale and
 bias word (``sb_word`` of the request, a 64-bit word of beat ``sb_beat``) is
 written into the port's scale-and-bias RAM, indexed by entry, in the cycle
 its beat is written.
+
+Only INT8 and INT4 rows have a scale and bias, and only their requests set
+``sb_en``. For every other format, FP8 included, nothing is written into the
+scale-and-bias RAM, the release reads none and the pieces carry a scale and
+bias of zero.
 
 A beat with ``RID[6]`` set goes to ``rob_ctl_resp`` when a control read is
 outstanding on its ID. Several control bursts can share one ID
@@ -179,12 +190,15 @@ FP32              32, ``half`` set on  128
 FP16, BF16        64                   128
 INT8              64                   64
 INT4              64                   32
+FP8 E4M3, E5M2    64                   64
 ================  ===================  =====================================
 
 A row of D elements gives ceil(D/32) pieces in FP32 and ceil(D/64)
 otherwise. The first byte of piece k is at the row's granule offset plus k
-times the bytes a piece, and the piece carries the beat holding that byte,
-the two beats after it (those inside the row are read) and ``gran``.
+times the bytes a piece. The window takes the bytes a piece, as a shift of
+16-byte granules, from ``piece_gran_shift`` of ``fsh_pkg``. The piece
+carries the beat holding its first byte, the two beats after it (those
+inside the row are read) and ``gran``.
 ``last_piece`` marks the last piece of a row. An empty bag gives C pieces
 with ``empty``, ``first_row`` and ``last_row`` set and no accumulator.
 Poisoned rows, and rows of poisoned bags, are released in full but their
@@ -285,10 +299,11 @@ model writes a bag's vector 20 enabled cycles after the bag's last piece
 ================  ==========================================================
 Phase             Case
 ================  ==========================================================
-mixed             random formats, D, modes, bag sizes, poisoned requests and
-                  bags, failed beats shared by two rows, out-of-order and
-                  interleaved return, address and pipeline stalls, control
-                  reads on all requesters, stray beats
+mixed             random formats FP32 to INT4, D, modes, bag sizes,
+                  poisoned requests and bags, failed beats shared by two
+                  rows, out-of-order and interleaved return, address and
+                  pipeline stalls, control reads on all requesters, stray
+                  beats
 ctl_shared        two control bursts on one command tag split at 4 KB and
                   three on one index tag, eight of each, among other tags'
                   beats and row traffic
@@ -304,6 +319,9 @@ starve            first table row of samples 0 and 1 returned 3,000 cycles
                   late, two features, D = 16 and D = 256
 far_ahead         a 600-row bag with tokens ahead of allocation
 ================  ==========================================================
+
+The testbench draws no FP8 rows, and its own row and piece sizes cover
+only the formats FP32 to INT4.
 
 ``make test-rob_gather`` measures release throughput with 180 to 220 cycles
 of memory latency, random return order and 10% address stalls, with seed 4.
