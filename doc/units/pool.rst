@@ -104,16 +104,21 @@ BF16    64        bytes 2l and 2l + 1                        0 to 63
 INT8    64        byte l                                     0 to 63
 INT4    64        bits 4l to 4l + 3 (byte l/2, low nibble    0 to 63
                   for even l)
+FP8     64        byte l                                     0 to 63
 ======  ========  =========================================  ===============
 
 FP16 and BF16 are widened by ``fsh_fp16_to_fp32`` and ``fsh_bf16_to_fp32``.
-Every lane then passes one ``fsh_fp32_u8_mul``, which multiplies an FP32
-operand by an unsigned byte, and one ``fsh_fp32_add``. A quantized lane
-multiplies the scale by its value q (an INT4 value is padded to eight bits)
-and computes ``fp32(fp32(scale * q) + bias)``. A float lane computes
-``x * 1 + (-0.0)``, which returns x exactly, with subnormals kept and any NaN
-made canonical, so every format has the same depth without a separate delay
-line.
+An FP8 E4M3 or E5M2 byte is widened to FP32 in the same stage, exactly and
+with the encodings of the interface specification, section FP8 encodings.
+Its subnormals become normal FP32 values, an E5M2 infinity keeps its sign,
+and a NaN byte gives a NaN that the float path below makes canonical. Every
+lane then passes one ``fsh_fp32_u8_mul``, which multiplies an FP32 operand
+by an unsigned byte, and one ``fsh_fp32_add``. A quantized lane multiplies
+the scale by its value q (an INT4 value is padded to eight bits) and
+computes ``fp32(fp32(scale * q) + bias)``. A float lane (FP32, FP16, BF16
+and both FP8 formats) computes ``x * 1 + (-0.0)``, which returns x exactly,
+with subnormals kept and any NaN made canonical, so every format has the
+same depth without a separate delay line.
 
 Lanes at or above D in a partial last chunk, and the other half of an FP32
 piece, are forced to zero at the input. Their outputs carry no meaning, and
@@ -128,7 +133,7 @@ is low, and the outputs hold their values while ``pool_pipe_en`` is low.
 Half 1 of an FP32 chunk c exists only where element 64c + 32 lies below D,
 which is the lane mask ``pool_lane_mask`` of ``fsh_pkg``. Whenever
 ``rob_deq_valid`` is high, in stalled cycles too, the piece must be legal:
-its format one of the five table formats, its chunk below ceil(D/64) and,
+its format one of the seven table formats, its chunk below ceil(D/64) and,
 for FP32 half 1, that half present. The dequantizer checker asserts this in
 every cycle.
 
@@ -303,7 +308,8 @@ match the reference and every other lane must be zero.
 
 The reference model computes, in NumPy float32, the dequantized values,
 the weighted terms, the sums in index-list order and the mean, rounds with
-ml_dtypes BF16 and replaces every NaN by the canonical one.
+ml_dtypes BF16 and replaces every NaN by the canonical one. It draws the
+formats FP32 to INT4 only, so this test sends no FP8 pieces.
 
 ================  ==========================================================
 Phase             Contents
