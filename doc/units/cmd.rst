@@ -54,7 +54,10 @@ the previous job's table array loads.
    cross a 4 KB boundary.
 #. Every table beat is checked and written to the table RAM half at index
    t - 1 in the cycle after it arrives, one entry per beat. The loader
-   gathers the read and check errors of all beats of the job.
+   gathers the read and check errors of all beats of the job. The format
+   check compares the whole byte, so codes 0 to 6 pass and 7 to 255 reject
+   the job with ``DESC_INVALID``. The table RAM keeps the low three bits as
+   ``fmt_e``.
 #. When all T beats have arrived, the loader pushes the job token into the
    output writer queue and, for an accepted job, also into the index fetch
    queue. Both are flop FIFOs whose outputs drive ``cmd_ow_job`` and
@@ -184,9 +187,10 @@ from a model of the descriptor check rules and of the ring in the testbench.
 The test covers the reset values and the read and write behaviour of every
 register, a read and a write accepted in one cycle, an access in the first
 cycle after reset, the doorbell range check, ring wrap, every descriptor and
-table entry rule and a read error on the descriptor and on the first, a
-middle and the last table beat, four jobs in flight, a full completion queue
-with jobs in flight, ``STOP``, ``IDLE``, the configuration lock, ``irq``,
+table entry rule (table formats 0 to 6 drawn at random, and 7 and 255 as
+faults) and a read error on the descriptor and on the first, a middle and
+the last table beat, four jobs in flight, a full completion queue with jobs
+in flight, ``STOP``, ``IDLE``, the configuration lock, ``irq``,
 the cycle counter and its carry, the ECC registers, ``PROTO_ERR``, and a
 reset with reads, tokens and job ends outstanding, followed by 2,000 random
 jobs with random faults. The carry into ``CYCLE_HI`` is reached by writing
