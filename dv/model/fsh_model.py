@@ -370,7 +370,7 @@ def descriptor_valid(desc, build):
 
 
 def table_valid(entry, desc):
-    if entry.fmt > FMT_INT4 or entry.dim != desc.dim:
+    if entry.fmt > FMT_FP8_E5M2 or entry.dim != desc.dim:
         return False
     addrs = [entry.base, entry.index_addr, entry.offset_addr]
     if desc.mode == MODE_WSUM:
@@ -380,6 +380,16 @@ def table_valid(entry, desc):
 
 # Row decoding
 
+FP8_TYPES = {FMT_FP8_E4M3: ml_dtypes.float8_e4m3fn, FMT_FP8_E5M2: ml_dtypes.float8_e5m2}
+
+
+def decode_fp8(codes, fmt):
+    """FP8 codes widened exactly to FP32, canonical NaN.
+
+    ml-dtypes widens an FP8 NaN to the negative NaN 0xFFC00000, so every NaN is replaced."""
+    codes = np.ascontiguousarray(codes, dtype=np.uint8)
+    return canonical_f32(codes.view(FP8_TYPES[fmt]).astype(np.float32))
+
 def decode_row(data, fmt, dim):
     """Row bytes to FP32 values v."""
     if fmt == FMT_FP32:
@@ -388,6 +398,8 @@ def decode_row(data, fmt, dim):
         return np.frombuffer(data[:2 * dim], dtype="<f2").astype(np.float32)
     if fmt == FMT_BF16:
         return bf16_bits_to_f32(np.frombuffer(data[:2 * dim], dtype="<u2"))
+    if fmt in FP8_TYPES:
+        return decode_fp8(np.frombuffer(data[:dim], dtype=np.uint8), fmt)
     if fmt == FMT_INT8:
         quant = np.frombuffer(data[:dim], dtype=np.uint8)
         tail = data[dim:dim + 8]

@@ -227,7 +227,7 @@ def check_descriptor_rules():
         got = completion({"jobs": [job(base, **extra)]})
         expect_completion(name, got, fm.ERR_DESC_INVALID, errors=2, tag=0x55, poisoned=0)
     entry_cases = {
-        "format 5": {"format": 5},
+        "format 7": {"format": 7},
         "table dim differs": {"dim": 32},
         "row base unaligned": {"base": 0x2000_0010},
         "index list at 2^48": {"index_addr": 1 << 48},
