@@ -384,20 +384,20 @@ FP8_TYPES = {FMT_FP8_E4M3: ml_dtypes.float8_e4m3fn, FMT_FP8_E5M2: ml_dtypes.floa
 
 
 def decode_fp8(codes, fmt):
-    """FP8 codes widened exactly to FP32, canonical NaN.
-
-    ml-dtypes widens an FP8 NaN to the negative NaN 0xFFC00000, so every NaN is replaced."""
+    """FP8 codes widened exactly to FP32, canonical NaN. ml-dtypes keeps the sign of an FP8 NaN
+    (0xFFC00000 for a negative one), so every NaN is replaced."""
     codes = np.ascontiguousarray(codes, dtype=np.uint8)
     return canonical_f32(codes.view(FP8_TYPES[fmt]).astype(np.float32))
 
+
 def decode_row(data, fmt, dim):
-    """Row bytes to FP32 values v."""
+    """Row bytes to FP32 values v, canonical NaN."""
     if fmt == FMT_FP32:
-        return np.frombuffer(data[:4 * dim], dtype="<f4").astype(np.float32)
+        return canonical_f32(np.frombuffer(data[:4 * dim], dtype="<f4"))
     if fmt == FMT_FP16:
-        return np.frombuffer(data[:2 * dim], dtype="<f2").astype(np.float32)
+        return canonical_f32(np.frombuffer(data[:2 * dim], dtype="<f2").astype(np.float32))
     if fmt == FMT_BF16:
-        return bf16_bits_to_f32(np.frombuffer(data[:2 * dim], dtype="<u2"))
+        return canonical_f32(bf16_bits_to_f32(np.frombuffer(data[:2 * dim], dtype="<u2")))
     if fmt in FP8_TYPES:
         return decode_fp8(np.frombuffer(data[:dim], dtype=np.uint8), fmt)
     if fmt == FMT_INT8:
@@ -410,8 +410,8 @@ def decode_row(data, fmt, dim):
         quant[1::2] = packed >> 4
         tail = data[dim // 2:dim // 2 + 8]
     scale, bias = np.frombuffer(tail, dtype="<f4")
-    scaled = np.float32(scale) * quant.astype(np.float32)
-    return (scaled + np.float32(bias)).astype(np.float32)
+    scaled = canonical_f32(np.float32(scale) * quant.astype(np.float32))
+    return canonical_f32(scaled + np.float32(bias))
 
 
 # Job results
@@ -479,27 +479,34 @@ class JobResult:
         return beats
 
 
+# Arithmetic steps. Every step replaces NaN by the canonical NaN, because x86 gives the negative
+# NaN 0xFFC00000 for inf - inf and 0 x inf.
+
+def weighted_term(weight, value):
+    return canonical_f32(np.float32(weight) * value)
+
+
 def pool_bag(terms, mode, length):
     """Sequential FP32 sum of the terms in index-list order."""
-    acc = terms[0].copy()
+    acc = canonical_f32(terms[0])
     for term in terms[1:]:
-        acc = (acc + term).astype(np.float32)
+        acc = canonical_f32(acc + term)
     if mode == MODE_MEAN:
-        acc = (acc * reciprocal(length)).astype(np.float32)
+        acc = canonical_f32(acc * reciprocal(length))
     return acc
 
 
 def dot_products(left, right):
     """Dot products of BF16-valued rows in the four-partial order."""
-    products = (left * right).astype(np.float32)
+    products = canonical_f32(left * right)
     count, dim = products.shape
     groups = products.reshape(count, dim // 4, 4)
     partial = groups[:, 0, :].copy()
     for m in range(1, dim // 4):
-        partial = (partial + groups[:, m, :]).astype(np.float32)
-    low = (partial[:, 0] + partial[:, 1]).astype(np.float32)
-    high = (partial[:, 2] + partial[:, 3]).astype(np.float32)
-    return (low + high).astype(np.float32)
+        partial = canonical_f32(partial + groups[:, m, :])
+    low = canonical_f32(partial[:, 0] + partial[:, 1])
+    high = canonical_f32(partial[:, 2] + partial[:, 3])
+    return canonical_f32(low + high)
 
 
 def interaction_row(pooled, desc):
@@ -610,7 +617,7 @@ class Engine:
             values = bf16_bits_to_f32(np.frombuffer(data, dtype="<u2"))
         else:
             values = np.frombuffer(data, dtype="<f4").astype(np.float32)
-        dense_raw[sample] = values
+        dense_raw[sample] = canonical_f32(values)
         pooled[sample, 0] = round_to_bf16(values)
         return bag
 
@@ -667,7 +674,7 @@ class Engine:
                 continue
             value = decode_row(data, table.fmt, dim)
             if desc.mode == MODE_WSUM:
-                value = (np.float32(bag.weights[k]) * value).astype(np.float32)
+                value = weighted_term(bag.weights[k], value)
             terms.append(value)
         if bag.errors:
             pooled[sample, feature] = bits_f32(np.uint32(FP32_QNAN))
