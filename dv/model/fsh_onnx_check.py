@@ -21,6 +21,10 @@ POOL_SUM_TOL = 2.0 ** -16
 PAIR_REL_TOL = 2.0 ** -6
 PAIR_SUM_TOL = 2.0 ** -14
 
+# FP8 tables enter the graph as FP8 tensors. A whole table is cast to float before the Gather, because
+# onnxruntime has no Gather on FP8
+FP8_TENSOR_TYPES = {fm.FMT_FP8_E4M3: TensorProto.FLOAT8E4M3FN, fm.FMT_FP8_E5M2: TensorProto.FLOAT8E5M2}
+
 
 def load_case(case_dir):
     """Memory image, build and ring of a generated case folder."""
@@ -60,6 +64,12 @@ class GraphBuilder:
         self.inits.append(numpy_helper.from_array(np.ascontiguousarray(array), name))
         return name
 
+    def raw_const(self, array, tensor_type, stem="c"):
+        name = self.name(stem)
+        array = np.ascontiguousarray(array)
+        self.inits.append(helper.make_tensor(name, tensor_type, array.shape, array.tobytes(), raw=True))
+        return name
+
     def node(self, op, inputs, stem, **attrs):
         out = self.name(stem)
         self.nodes.append(helper.make_node(op, inputs, [out], **attrs))
@@ -82,6 +92,9 @@ def table_tensors(graph, mem, table, dim, cache):
     elif table.fmt == fm.FMT_BF16:
         wide = raw[:, :2 * dim].copy().view("<u2").astype(np.uint32) << 16
         entry = ("float", graph.const(wide.view(np.float32), "table"))
+    elif table.fmt in FP8_TENSOR_TYPES:
+        codes = graph.raw_const(raw[:, :dim], FP8_TENSOR_TYPES[table.fmt], "table")
+        entry = ("float", graph.node("Cast", [codes], "widen", to=TensorProto.FLOAT))
     else:
         if table.fmt == fm.FMT_INT8:
             quant = raw[:, :dim].astype(np.float32)
@@ -159,9 +172,9 @@ def job_graph(mem, result):
     value_infos = [helper.make_tensor_value_info(o, TensorProto.FLOAT, s) for o, s in zip(outputs, shapes)]
     model = helper.make_model(
         helper.make_graph(graph.nodes, "fsh_job", [], value_infos, initializer=graph.inits),
-        opset_imports=[helper.make_opsetid("", 17)],
+        opset_imports=[helper.make_opsetid("", 19)],
     )
-    model.ir_version = 8
+    model.ir_version = 9
     onnx.checker.check_model(model)
     return model, outputs
 
@@ -226,7 +239,8 @@ def main():
     parser.add_argument("case_dir", help="case folder written by fsh_gen.py")
     args = parser.parse_args()
     mem, build, ring_base, ring_size, num_jobs = load_case(args.case_dir)
-    results = fm.Engine(mem, build).run_ring(ring_base, ring_size, num_jobs)
+    with np.errstate(over="ignore", invalid="ignore"):
+        results = fm.Engine(mem, build).run_ring(ring_base, ring_size, num_jobs)
     checked, misses = check_results(mem, results)
     if checked == 0 or misses:
         print(f"FAIL onnx: {checked} jobs checked, {misses} misses")
