@@ -58,6 +58,39 @@ def scalar_fp16(bits):
     return sign * (1024 + frac) * 2.0 ** (exp - 25)
 
 
+def scalar_fp8(code, fmt):
+    sign = -1.0 if code >> 7 else 1.0
+    if fmt == fm.FMT_FP8_E4M3:
+        exp = (code >> 3) & 0xF
+        frac = code & 0x7
+        if exp == 15 and frac == 7:
+            return np.nan
+        if exp == 0:
+            return sign * frac * 2.0 ** -9
+        return sign * (8 + frac) * 2.0 ** (exp - 10)
+    exp = (code >> 2) & 0x1F
+    frac = code & 0x3
+    if exp == 31:
+        return sign * np.inf if frac == 0 else np.nan
+    if exp == 0:
+        return sign * frac * 2.0 ** -16
+    return sign * (4 + frac) * 2.0 ** (exp - 17)
+
+
+def canonical_bits(values):
+    """FP32 bits with every NaN written as 0x7FC00000, for expected values."""
+    values = np.asarray(values, dtype=np.float32)
+    bits = values.view(np.uint32).copy()
+    bits[np.isnan(values)] = fm.FP32_QNAN
+    return bits
+
+
+def exact_bits(got, expect):
+    """Bit-for-bit match, the model's NaNs taken as they are."""
+    got = np.ascontiguousarray(got, dtype=np.float32).view(np.uint32)
+    return np.array_equal(got, canonical_bits(expect))
+
+
 def same_bits(a, b):
     a = fm.f32_bits(fm.canonical_f32(a))
     b = fm.f32_bits(fm.canonical_f32(b))
@@ -132,6 +165,45 @@ def check_dequantization():
             got = fm.decode_row(row, fmt, dim)
             expect = np.array([np.float32(np.float32(scale * np.float32(q)) + bias) for q in quant], dtype=np.float32)
             check(same_bits(got, expect), f"dequantization of format {fmt}")
+
+
+FP8_NAMES = {fm.FMT_FP8_E4M3: "E4M3", fm.FMT_FP8_E5M2: "E5M2"}
+
+
+def check_fp8_decoding():
+    section("FP8 E4M3 and E5M2 widening against the encoding definitions")
+    codes = np.arange(256, dtype=np.uint8)
+    for fmt, name in FP8_NAMES.items():
+        expect = np.array([scalar_fp8(int(c), fmt) for c in codes], dtype=np.float32)
+
+        # Put every code at every element position of a D = 256 row
+        for shift in range(256):
+            row = np.roll(codes, shift)
+            got = fm.decode_row(row.tobytes() + bytes([0xFF] * 16), fmt, 256)
+            if not exact_bits(got, np.roll(expect, shift)):
+                check(False, f"{name} widening differs with the codes rotated by {shift}")
+                break
+
+        # Read only the first D bytes at every shorter D
+        for dim in range(16, 256, 16):
+            got = fm.decode_row(codes.tobytes(), fmt, dim)
+            check(exact_bits(got, expect[:dim]), f"{name} widening at D {dim}")
+
+        # Check the landmarks of the encoding
+        got = fm.f32_bits(fm.decode_row(codes.tobytes(), fmt, 256))
+        nan_codes = [int(c) for c in codes if got[c] == fm.FP32_QNAN]
+        if fmt == fm.FMT_FP8_E4M3:
+            check(nan_codes == [0x7F, 0xFF], f"E4M3 NaN codes {nan_codes}")
+            landmarks = {0x7E: 448.0, 0xFE: -448.0, 0x01: 2.0 ** -9, 0x07: 7 * 2.0 ** -9, 0x08: 2.0 ** -6,
+                         0x38: 1.0, 0x80: -0.0}
+        else:
+            check(nan_codes == [0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF], f"E5M2 NaN codes {nan_codes}")
+            landmarks = {0x7B: 57344.0, 0xFB: -57344.0, 0x7C: np.inf, 0xFC: -np.inf, 0x01: 2.0 ** -16,
+                         0x03: 3 * 2.0 ** -16, 0x04: 2.0 ** -14, 0x3C: 1.0, 0x80: -0.0}
+        for code, value in landmarks.items():
+            want = int(np.float32(value).view(np.uint32))
+            check(int(got[code]) == want, f"{name} code 0x{code:02x} gives 0x{int(got[code]):08x}, not 0x{want:08x}")
+        print(f"model: {name}: 256 codes at 256 positions, {len(nan_codes)} NaN codes")
 
 
 def check_pooling_order():
@@ -228,6 +300,7 @@ def check_descriptor_rules():
         expect_completion(name, got, fm.ERR_DESC_INVALID, errors=2, tag=0x55, poisoned=0)
     entry_cases = {
         "format 7": {"format": 7},
+        "format 255": {"format": 255},
         "table dim differs": {"dim": 32},
         "row base unaligned": {"base": 0x2000_0010},
         "index list at 2^48": {"index_addr": 1 << 48},
@@ -357,6 +430,285 @@ def check_layout_and_modes():
     check(same_bits(result.pooled[0, 1], expect), "weighted sum differs from the scalar form")
 
 
+# Jobs laid out by hand, for rows whose every byte matters
+
+def spec_row_bytes(fmt, dim):
+    return {fm.FMT_FP32: 4 * dim, fm.FMT_FP16: 2 * dim, fm.FMT_BF16: 2 * dim, fm.FMT_INT8: dim + 8,
+            fm.FMT_INT4: dim // 2 + 8, fm.FMT_FP8_E4M3: dim, fm.FMT_FP8_E5M2: dim}[fmt]
+
+
+def spec_pitch(fmt, dim):
+    return fm.round_up(spec_row_bytes(fmt, dim), 16)
+
+
+class JobImage:
+    def __init__(self, dim, mode=fm.MODE_SUM, flags=0):
+        self.mem = fm.Memory()
+        self.dim = dim
+        self.flags = mode | flags
+        self.next = 0x10_0000
+        self.entries = []
+        self.batch = 0
+
+    def alloc(self, size):
+        # Leave an unmapped page after every area, so an over-long read fails
+        addr = self.next
+        self.next = fm.round_up(addr + max(size, 1), 4096) + 4096
+        return addr
+
+    def put(self, data, addr=None):
+        addr = self.alloc(len(data)) if addr is None else addr
+        self.mem.map_region(addr, len(data))
+        self.mem.write(addr, data)
+        return addr
+
+    def add_table(self, fmt, rows, bags, weights=None, base=None):
+        pitch = spec_pitch(fmt, self.dim)
+        base = self.put(b"".join(bytes(r).ljust(pitch, b"\0") for r in rows), base)
+        width = 8 if self.flags & fm.FLAG_IDX64 else 4
+        offsets = [0]
+        for bag in bags:
+            offsets.append(offsets[-1] + len(bag))
+        offset_addr = self.put(b"".join(o.to_bytes(width, "little") for o in offsets))
+        index_addr = self.put(b"".join(int(i).to_bytes(width, "little") for bag in bags for i in bag))
+        weight_addr = 0
+        if self.flags & 3 == fm.MODE_WSUM:
+            weights = weights if weights is not None else [[1.0] * len(bag) for bag in bags]
+            weight_addr = self.put(np.array([w for bag in weights for w in bag], dtype="<f4").tobytes())
+        self.entries.append(fm.TableEntry(base, len(rows), fmt, self.dim, index_addr, offset_addr, weight_addr))
+        self.batch = len(bags)
+
+    def run(self, dense=None):
+        if dense is None:
+            dense = np.ones((self.batch, self.dim), dtype=np.float32)
+        if self.flags & fm.FLAG_DENSE_BF16:
+            dense_bytes = fm.f32_to_bf16_bits(dense).astype("<u2").tobytes()
+        else:
+            dense_bytes = np.asarray(dense, dtype="<f4").tobytes()
+        dense_addr = self.put(dense_bytes)
+        table_addr = self.put(b"".join(fm.pack_table_entry(e) for e in self.entries))
+        pitch = fm.output_pitch(len(self.entries) + 1, self.dim, bool(self.flags & fm.FLAG_DENSE_FIRST),
+                                bool(self.flags & fm.FLAG_OUT_BF16))
+        out_addr = self.alloc(self.batch * pitch)
+        desc = fm.Descriptor(tag=0x77, batch=self.batch, tables=len(self.entries), flags=self.flags, dim=self.dim,
+                             dense_addr=dense_addr, out_addr=out_addr, table_addr=table_addr)
+        desc_addr = self.put(fm.pack_descriptor(desc))
+        return fm.Engine(self.mem, fm.BUILDS["default"]).run_job(desc_addr)
+
+
+FP8_FINITE = {
+    fm.FMT_FP8_E4M3: np.array([c for c in range(256) if c & 0x7F != 0x7F], dtype=np.uint8),
+    fm.FMT_FP8_E5M2: np.array([c for c in range(256) if c & 0x7C != 0x7C], dtype=np.uint8),
+}
+
+
+def random_row(rng, fmt, dim):
+    """Row bytes of finite random values."""
+    if fmt == fm.FMT_FP32:
+        return rng.standard_normal(dim).astype("<f4").tobytes()
+    if fmt == fm.FMT_FP16:
+        return rng.standard_normal(dim).astype("<f2").tobytes()
+    if fmt == fm.FMT_BF16:
+        return rng.standard_normal(dim).astype(np.float32).astype(ml_dtypes.bfloat16).view("<u2").tobytes()
+    if fmt in FP8_FINITE:
+        return rng.choice(FP8_FINITE[fmt], dim).tobytes()
+    if fmt == fm.FMT_INT8:
+        quant = rng.integers(0, 256, dim, dtype=np.uint8).tobytes()
+    else:
+        packed = rng.integers(0, 16, dim, dtype=np.uint8)
+        quant = (packed[0::2] | (packed[1::2] << 4)).astype(np.uint8).tobytes()
+    return quant + np.array([rng.standard_normal() * 0.05, rng.standard_normal()], dtype="<f4").tobytes()
+
+
+def scalar_row(data, fmt, dim):
+    """Row values written straight from the format definitions."""
+    if fmt == fm.FMT_FP32:
+        return [np.float32(v) for v in np.frombuffer(data[:4 * dim], dtype="<f4")]
+    if fmt == fm.FMT_FP16:
+        return [np.float32(scalar_fp16(int(b))) for b in np.frombuffer(data[:2 * dim], dtype="<u2")]
+    if fmt == fm.FMT_BF16:
+        return [np.uint32(int(b) << 16).view(np.float32) for b in np.frombuffer(data[:2 * dim], dtype="<u2")]
+    if fmt in FP8_NAMES:
+        return [np.float32(scalar_fp8(int(c), fmt)) for c in data[:dim]]
+    if fmt == fm.FMT_INT8:
+        quant = list(data[:dim])
+        tail = data[dim:dim + 8]
+    else:
+        quant = [q for byte in data[:dim // 2] for q in (byte & 0xF, byte >> 4)]
+        tail = data[dim // 2:dim // 2 + 8]
+    scale, bias = np.frombuffer(tail, dtype="<f4")
+    return [np.float32(np.float32(scale * np.float32(q)) + bias) for q in quant]
+
+
+def scalar_bag(mem, entry, bag, weights, mode, dim):
+    """Pooled FP32 vector of one bag from the numerics table, before BF16 rounding."""
+    if not bag:
+        return np.zeros(dim, dtype=np.float32)
+    pitch = spec_pitch(entry.fmt, dim)
+    terms = []
+    for k, index in enumerate(bag):
+        data, _ = mem.read(entry.base + index * pitch, spec_row_bytes(entry.fmt, dim))
+        row = scalar_row(data, entry.fmt, dim)
+        if mode == fm.MODE_WSUM:
+            row = [np.float32(np.float32(weights[k]) * v) for v in row]
+        terms.append(row)
+    acc = np.array([scalar_pool([t[e] for t in terms]) for e in range(dim)], dtype=np.float32)
+    if mode == fm.MODE_MEAN:
+        acc = (acc * fm.reciprocal(len(bag))).astype(np.float32)
+    return acc
+
+
+def bf16_value(values):
+    return (bitwise_bf16(np.asarray(values, dtype=np.float32)).astype(np.uint32) << 16).view(np.float32)
+
+
+def output_values(result, sample):
+    if result.desc.out_bf16:
+        bits = np.frombuffer(result.out_rows[sample], dtype="<u2").astype(np.uint32) << 16
+        return bits.view(np.float32)
+    return np.frombuffer(result.out_rows[sample], dtype="<f4")
+
+
+def check_seven_formats():
+    section("one job of all seven formats, against the scalar forms")
+    rng = np.random.default_rng(21)
+    formats = [fm.FMT_FP32, fm.FMT_FP16, fm.FMT_BF16, fm.FMT_INT8, fm.FMT_INT4, fm.FMT_FP8_E4M3, fm.FMT_FP8_E5M2]
+    variants = [
+        ("sum", fm.MODE_SUM, fm.FLAG_IDX64, 64),
+        ("mean", fm.MODE_MEAN, fm.FLAG_DENSE_FIRST | fm.FLAG_OUT_BF16, 48),
+        ("wsum", fm.MODE_WSUM, fm.FLAG_DENSE_BF16 | fm.FLAG_IDX64, 128),
+    ]
+    jobs = []
+    for name, mode, flags, dim in variants:
+        image = JobImage(dim, mode, flags)
+        batch = 3
+        bag_sets = []
+        for fmt in formats:
+            rows = int(rng.integers(4, 20))
+            bags = [[int(i) for i in rng.integers(0, rows, int(rng.integers(1, 9)))] for _ in range(batch)]
+            bags[int(rng.integers(0, batch))] = []
+            weights = [[float(w) for w in rng.standard_normal(len(bag)).astype(np.float32)] for bag in bags]
+            image.add_table(fmt, [random_row(rng, fmt, dim) for _ in range(rows)], bags, weights)
+            bag_sets.append((bags, weights))
+        dense = rng.standard_normal((batch, dim)).astype(np.float32)
+        result = image.run(dense)
+        jobs.append((image, result))
+        check(result.completion.code == 0 and result.completion.errors == 0,
+              f"seven-format {name} job completes with {result.completion}")
+        if result.rejected:
+            continue
+
+        mismatched = 0
+        for sample in range(batch):
+            dense_value = dense[sample]
+            if flags & fm.FLAG_DENSE_BF16:
+                dense_value = bf16_value(dense_value)
+            vectors = [bf16_value(dense_value)]
+            for entry, (bags, weights) in zip(result.tables, bag_sets):
+                vectors.append(bf16_value(scalar_bag(image.mem, entry, bags[sample], weights[sample], mode, dim)))
+            vectors = np.array(vectors, dtype=np.float32)
+            if not exact_bits(result.pooled[sample], vectors):
+                mismatched += 1
+            pairs = [scalar_dot(vectors[i], vectors[j]) for i in range(8) for j in range(i + 1, 8)]
+            expect = np.array((list(vectors[0]) if flags & fm.FLAG_DENSE_FIRST else []) + pairs, dtype=np.float32)
+            if flags & fm.FLAG_OUT_BF16:
+                expect = bf16_value(expect)
+            got = output_values(result, sample)
+            if not (exact_bits(got[:len(expect)], expect) and not np.any(got[len(expect):])):
+                mismatched += 1
+        check(mismatched == 0, f"seven-format {name} job: {mismatched} pooled or output rows differ")
+        print(f"model: seven formats, {name}, D {dim}: {'match' if mismatched == 0 else 'differs'}")
+    return jobs
+
+
+def check_fp8_row_size():
+    section("FP8 rows that end at a 4 KB boundary")
+    rng = np.random.default_rng(22)
+    for fmt, name in FP8_NAMES.items():
+        for dim in range(16, 257, 16):
+            # End the last row exactly at 0x11000, below a DECERR beat, from a 64-byte aligned base
+            count = 4096 // dim
+            while count * dim % fm.BEAT_BYTES:
+                count -= 1
+            image = JobImage(dim)
+            rows = [random_row(rng, fmt, dim) for _ in range(count)]
+            image.add_table(fmt, rows, [[count - 1, 0, count - 1]], base=0x11000 - count * dim)
+            image.mem.rd_err[0x11000] = fm.RESP_DECERR
+            result = image.run()
+            expect = bf16_value(scalar_bag(image.mem, result.tables[0], [count - 1, 0, count - 1], None,
+                                           fm.MODE_SUM, dim))
+            ok = result.completion.code == 0 and exact_bits(result.pooled[0, 1], expect)
+            check(ok, f"{name} D {dim}: last row below a 4 KB boundary gives {result.completion}")
+        check(fm.row_bytes(fmt, 64) == 64 and fm.row_pitch(fmt, 128) == 128, f"{name} row size is not D")
+
+
+def check_fp8_nan():
+    section("FP8 NaN and infinity cases, bit for bit")
+    qnan = fm.FP32_QNAN
+    inf = np.float32(np.inf)
+    int8_row = bytes(15) + bytes([1]) + np.array([np.inf, -np.inf], dtype="<f4").tobytes()
+
+    # Check each step on its own
+    steps = {
+        "weight 0 x inf": fm.weighted_term(0.0, np.array([inf, -inf], dtype=np.float32)),
+        "sum of inf and -inf": fm.pool_bag([np.array([inf]), np.array([-inf])], fm.MODE_SUM, 2),
+        "mean of inf and -inf": fm.pool_bag([np.array([-inf]), np.array([inf])], fm.MODE_MEAN, 2),
+        "product 0 x inf": fm.dot_products(np.array([[inf, 0, 0, 0]], dtype=np.float32),
+                                           np.zeros((1, 4), dtype=np.float32)),
+        "partial sum of inf and -inf": fm.dot_products(np.array([[inf, 0, 0, 0, inf, 0, 0, 0]], dtype=np.float32),
+                                                       np.array([[1, 0, 0, 0, -1, 0, 0, 0]], dtype=np.float32)),
+        "FP16 0xFE00": fm.decode_row(bytes([0x00, 0xFE]), fm.FMT_FP16, 1),
+        "BF16 0xFFC1": fm.decode_row(bytes([0xC1, 0xFF]), fm.FMT_BF16, 1),
+        "FP32 0xFFA00001": fm.decode_row(bytes([0x01, 0x00, 0xA0, 0xFF]), fm.FMT_FP32, 1),
+        "INT8 scale inf, bias -inf": fm.decode_row(int8_row, fm.FMT_INT8, 16),
+        "E4M3 0xFF": fm.decode_row(bytes([0xFF]), fm.FMT_FP8_E4M3, 1),
+        "E5M2 0xFD": fm.decode_row(bytes([0xFD]), fm.FMT_FP8_E5M2, 1),
+    }
+    for name, got in steps.items():
+        bits = fm.f32_bits(got)
+        check(np.all(bits[np.isnan(got)] == qnan) and np.isnan(got).any(),
+              f"{name} gives {[hex(int(b)) for b in bits]}, not only 0x{qnan:08x}")
+
+    # Run whole jobs and check the element, the pairs and both output formats
+    dim = 16
+    cases = [
+        ("E4M3 0xFF", fm.FMT_FP8_E4M3, {0: 0xFF}, [[0]], None, qnan),
+        ("E5M2 0xFD", fm.FMT_FP8_E5M2, {0: 0xFD}, [[0]], None, qnan),
+        ("E5M2 +inf and -inf", fm.FMT_FP8_E5M2, {0: 0x7C, 1: 0xFC}, [[0, 1]], None, qnan),
+        ("E5M2 weight 0 on +inf", fm.FMT_FP8_E5M2, {0: 0x7C}, [[0, 2]], [[0.0, 1.0]], qnan),
+        ("E5M2 +inf stays infinite", fm.FMT_FP8_E5M2, {0: 0x7C}, [[0, 2]], [[3.0, 1.0]], 0x7F800000),
+        ("E5M2 -inf stays infinite", fm.FMT_FP8_E5M2, {0: 0xFC}, [[2, 0]], [[1.0, 0.5]], 0xFF800000),
+    ]
+    position = 5
+    for name, fmt, specials, bags, weights, want in cases:
+        modes = [fm.MODE_WSUM] if weights else [fm.MODE_SUM, fm.MODE_MEAN, fm.MODE_WSUM]
+        for mode in modes:
+            for flags in (0, fm.FLAG_OUT_BF16):
+                image = JobImage(dim, mode, flags)
+                rows = [bytes([0x38] * dim) for _ in range(3)]
+                for row, code in specials.items():
+                    data = bytearray(rows[row])
+                    data[position] = code
+                    rows[row] = bytes(data)
+                image.add_table(fmt, rows, bags, weights)
+                image.add_table(fm.FMT_FP32, [np.ones(dim, dtype="<f4").tobytes()], [[0]])
+                result = image.run()
+                pooled = fm.f32_bits(result.pooled[0, 1])
+                label = f"{name}, mode {mode}, {'BF16' if flags else 'FP32'} output"
+                check(result.completion.code == 0, f"{label}: {result.completion}")
+                check(int(pooled[position]) == want, f"{label}: pooled element is 0x{int(pooled[position]):08x}")
+                check(np.all(np.isfinite(np.delete(result.pooled[0, 1], position))), f"{label}: other elements")
+                # Check pairs (0, 1) and (1, 2), which meet the element, and pair (0, 2), which does not
+                if flags:
+                    out = np.frombuffer(result.out_rows[0], dtype="<u2")
+                    pair_want = want >> 16
+                else:
+                    out = np.frombuffer(result.out_rows[0], dtype="<u4")
+                    pair_want = want
+                ok = int(out[0]) == pair_want and int(out[2]) == pair_want and np.isfinite(output_values(result, 0)[1])
+                check(ok, f"{label}: pairs give {[hex(int(v)) for v in out[:3]]}")
+
+
 def check_generator(out_dir):
     section("generator files")
     case_dir = os.path.join(out_dir, "random_small")
@@ -392,7 +744,7 @@ def check_directed_cases(out_dir):
     print(f"model: {generated} directed cases generated from {len(names)} files")
 
 
-def check_onnx():
+def check_onnx(hand_jobs):
     section("onnxruntime cross-check")
     jobs = [
         job([table("fp32", 40, [[1, 2, 3], [], [5] * 9]), table("fp16", 30, [[4], [7, 8], [9, 1]])], dim=32),
@@ -412,6 +764,18 @@ def check_onnx():
     misses = onnx_check.check_job(builder.mem, result, log=lambda _: None)
     check(misses > 0, "onnxruntime cross-check misses a wrong pooled vector")
 
+    # Check the jobs with FP8 tables, which the graph widens with its own Cast
+    for image, result in hand_jobs:
+        checked, misses = onnx_check.check_results(image.mem, [result])
+        check(checked == 1 and misses == 0, f"onnxruntime cross-check of FP8 tables: {checked} jobs, {misses} misses")
+    image, result = hand_jobs[0]
+    for feature in (6, 7):
+        saved = result.pooled[1, feature, 9]
+        result.pooled[1, feature, 9] = fm.round_to_bf16(np.array([saved * 1.05 + 0.5], dtype=np.float32))[0]
+        misses = onnx_check.check_job(image.mem, result, log=lambda _: None)
+        check(misses > 0, f"onnxruntime cross-check misses a wrong pooled vector of FP8 feature {feature}")
+        result.pooled[1, feature, 9] = saved
+
 
 def main():
     parser = argparse.ArgumentParser(description="Reference model self-checks")
@@ -423,15 +787,19 @@ def main():
         check_bf16_rounding()
         check_widening()
         check_dequantization()
+        check_fp8_decoding()
+        check_fp8_nan()
         check_pooling_order()
         check_dot_order()
         check_pair_positions()
         check_descriptor_rules()
         check_bag_rules()
         check_layout_and_modes()
+        hand_jobs = check_seven_formats()
+        check_fp8_row_size()
         check_generator(args.out)
         check_directed_cases(args.out)
-        check_onnx()
+        check_onnx(hand_jobs)
     if failures:
         print(f"FAIL model: {len(failures)} checks missed")
         sys.exit(1)
