@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
 # Draw mutant lines and append them to the mutant table
 #
-# Usage: dv/mutants/draw.sh COUNT [SEED]
+# Usage: dv/mutants/draw.sh COUNT [SEED] [SINCE]
 # Lines are drawn with shuf across the ten units, half from control logic.
-# Existing rows are kept; a later draw only adds rows.
+# With SINCE, a revision, only lines changed since it are drawn, spread over
+# the units that changed. Existing rows are kept; a later draw only adds rows.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:?count}
 seed=${2:-1}
+since=${3:-}
 table=dv/mutants/table.tsv
 removed=dv/mutants/removed.tsv
 units="cmd idx issue rob deq pool spad ia flat ow"
@@ -44,6 +46,13 @@ candidates=$(mktemp)
 for unit in $units; do
   for file in rtl/fsh_"$unit".sv rtl/fsh_"$unit"_*.sv; do
     [ -f "$file" ] || continue
+    # List the lines changed since the given revision
+    if [ -n "$since" ]; then
+      changed=$(git diff -U0 "$since" -- "$file" |
+        awk '/^@@/ { split($3, a, ","); n = (a[2] == "") ? 1 : a[2]
+                     for (i = 0; i < n; i++) print substr(a[1], 2) + i }')
+      [ -n "$changed" ] || continue
+    fi
     # Lines where an operator applies, leaving out declarations, loop headers and resets
     grep -n -E "( == | != | && | \|\| | < | > | \+ | 1'b[01]| '[01]| & | \| |!)" "$file" |
       grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|input|output|logic|typedef|for )' |
@@ -51,6 +60,9 @@ for unit in $units; do
       while IFS= read -r hit; do
         line=${hit%%:*}
         text=${hit#*:}
+        if [ -n "$since" ]; then
+          grep -q -x -F "$line" <<<"$changed" || continue
+        fi
         # Skip a line already in the table and a line whose text is not unique in its file,
         # because the run finds a moved row again by its text
         awk -F'\t' -v f="$file" -v t="$text" '$2 == f && $5 == t { found = 1 } END { exit !found }' \
@@ -84,10 +96,21 @@ pick() {
     shuf --random-source=<(seeded "$seed-$unit-$kind") -n "$n"
 }
 
+# Draw from changed units only when a revision is given
+if [ -n "$since" ]; then
+  units=$(for unit in $units; do
+    awk -F'\t' -v u="$unit" '$1 == u { found = 1 } END { exit !found }' "$candidates" && echo "$unit"
+  done | xargs)
+  echo "draw: lines changed since $since in units: $units"
+fi
+unit_count=$(wc -w <<<"$units")
+[ "$unit_count" -gt 0 ] || { echo "draw: no candidate lines"; exit 1; }
+
 # Spread the draw evenly over the units, alternating the control share. The rows
-# left over when the count is not a multiple of ten go to units chosen by the seed.
-per_unit=$((count / 10))
-extra_units=" $(printf '%s\n' $units | shuf --random-source=<(seeded "$seed-units") -n $((count % 10)) | xargs) "
+# left over when the count is not a multiple of the unit count go to units chosen
+# by the seed.
+per_unit=$((count / unit_count))
+extra_units=" $(printf '%s\n' $units | shuf --random-source=<(seeded "$seed-units") -n $((count % unit_count)) | xargs) "
 index=0
 for unit in $units; do
   rows=$per_unit
