@@ -19,6 +19,7 @@ rtl/fsh_bf16_mul.sv
 rtl/fsh_fp32_u8_mul.sv
 rtl/fsh_fp16_to_fp32.sv
 rtl/fsh_bf16_to_fp32.sv
+rtl/fsh_fp8_to_fp32.sv
 rtl/fsh_fp32_to_bf16.sv
 rtl/fsh_cmd_regs.sv
 rtl/fsh_cmd_fetch.sv

@@ -49,13 +49,15 @@ module fsh_deq
   logic [LANES-1:0] lane_mask;
   logic floating;
   logic quantized;
+  logic e5m2;
   lanes_t element_d;
   lanes_t operand_d;
   codes_t code_d;
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
-  assign floating = rob_deq_piece.ctl.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16};
+  assign floating = rob_deq_piece.ctl.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16, FMT_FP8_E4M3, FMT_FP8_E5M2};
   assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
+  assign e5m2 = rob_deq_piece.ctl.fmt == FMT_FP8_E5M2;
   assign lane_mask = LANES'(pool_built_mask(
       LANES,
       pool_lane_mask(
@@ -72,6 +74,7 @@ module fsh_deq
     logic [CODE_W-1:0] quant;
     logic [31:0] from_fp16;
     logic [31:0] from_bf16;
+    logic [31:0] from_fp8;
 
     // INT4 element 2k is the low nibble of byte k, so element l sits at bit 4l
     assign half_word = window[16*POSITION+:16];
@@ -87,13 +90,21 @@ module fsh_deq
         .fp32(from_bf16)
     );
 
+    // An FP8 element takes the byte an INT8 code would
+    fsh_fp8_to_fp32 u_fp8 (
+        .e5m2(e5m2),
+        .fp8 (window[8*POSITION+:8]),
+        .fp32(from_fp8)
+    );
+
     // An FP32 piece fills the lanes of its own half
     always_comb begin
       unique case (rob_deq_piece.ctl.fmt)
         FMT_FP32: element_d[lane] = window[32*(lane%HALF_LANES)+:32];
         FMT_FP16: element_d[lane] = from_fp16;
         FMT_BF16: element_d[lane] = from_bf16;
-        default:  element_d[lane] = '0;
+        FMT_FP8_E4M3, FMT_FP8_E5M2: element_d[lane] = from_fp8;
+        default: element_d[lane] = '0;
       endcase
       if (!lane_mask[lane]) element_d[lane] = '0;
     end

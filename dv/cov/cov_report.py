@@ -21,7 +21,7 @@ UNITS = [
     ("flat", r"fsh_flat"),
     ("ow", r"fsh_ow"),
     ("top", r"fsh_top"),
-    ("fp", r"fsh_(fp32|bf16|fp16)_\w+|fsh_lzc"),
+    ("fp", r"fsh_(fp32|bf16|fp16|fp8)_\w+|fsh_lzc"),
     ("prims", r"fsh_(fifo|skid|rr_arb|rst_sync|ram_sp|ram_1r1w|secded_enc|secded_dec)"),
     ("pkg", r"fsh_.*pkg"),
 ]

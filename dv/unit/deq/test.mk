@@ -7,7 +7,7 @@ DEQ_BUILD    := $(BUILD)/deq
 DEQ_GEN_SEED := 7
 DEQ_SIM_SEED := 11
 DEQ_RTL      := rtl/fsh_pkg.sv rtl/fsh_lzc.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
-                rtl/fsh_fp32_mul.sv rtl/fsh_fp32_u8_mul.sv rtl/fsh_fp16_to_fp32.sv rtl/fsh_bf16_to_fp32.sv \
+                rtl/fsh_fp32_mul.sv rtl/fsh_fp32_u8_mul.sv rtl/fsh_fp16_to_fp32.sv rtl/fsh_bf16_to_fp32.sv rtl/fsh_fp8_to_fp32.sv \
                 rtl/fsh_deq.sv
 DEQ_CHK      := dv/chk/fsh_deq_chk.sv
 DEQ_TB       := $(DEQ_DIR)/tb_deq.sv

@@ -7,7 +7,7 @@ POOL_BUILD := $(BUILD)/pool
 POOL_SEEDS := 1 2
 POOL_RTL   := rtl/fsh_pkg.sv rtl/fsh_lzc.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
               rtl/fsh_fp32_mul.sv rtl/fsh_fp32_u8_mul.sv \
-              rtl/fsh_fp16_to_fp32.sv rtl/fsh_bf16_to_fp32.sv \
+              rtl/fsh_fp16_to_fp32.sv rtl/fsh_bf16_to_fp32.sv rtl/fsh_fp8_to_fp32.sv \
               rtl/fsh_fp32_to_bf16.sv \
               rtl/fsh_deq.sv rtl/fsh_pool.sv
 POOL_CHK   := dv/chk/fsh_deq_chk.sv dv/chk/fsh_pool_chk.sv
