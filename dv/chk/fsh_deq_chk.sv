@@ -80,7 +80,7 @@ module fsh_deq_chk
 
   // Legal pieces
   a_format :
-  assert property (rob_deq_valid |-> rob_deq_piece.ctl.fmt <= FMT_INT4)
+  assert property (rob_deq_valid |-> rob_deq_piece.ctl.fmt <= FMT_FP8_E5M2)
   else $error("fsh_deq_chk: piece format %0d", rob_deq_piece.ctl.fmt);
 
   a_chunk :

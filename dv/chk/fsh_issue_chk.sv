@@ -20,6 +20,8 @@ module fsh_issue_chk
     input logic       [NUM_RD_PORTS-1:0][          1:0] m_axi_rd_arburst,
     input logic                                         issue_rob_alloc_valid,
     input rob_alloc_t                                   issue_rob_alloc,
+    input logic       [NUM_RD_PORTS-1:0]                issue_rob_burst_valid,
+    input rob_burst_t [NUM_RD_PORTS-1:0]                issue_rob_burst,
     input logic       [NUM_RD_PORTS-1:0]                rob_issue_id_free_valid,
     input logic       [NUM_RD_PORTS-1:0][  RD_ID_W-1:0] rob_issue_id_free_id
 );
@@ -114,6 +116,85 @@ module fsh_issue_chk
     else $error("fsh_issue_chk: port %0d freed idle ID %0d", p, rob_issue_id_free_id[p]);
   end
 
+  // Row beats the reorder buffer expects, by row-table entry
+  logic [ROW_BEATS_W-1:0] entry_beats_q[ROB_ENTRIES];
+  logic [ROB_BEAT_W-1:0] entry_beat_q[ROB_ENTRIES];
+  logic [ROB_BURSTS_W-1:0] entry_bursts_q[ROB_ENTRIES];
+  logic [ROW_BEATS_W-1:0] entry_asked_q[ROB_ENTRIES];
+  logic [ROB_BURSTS_W-1:0] entry_sent_q[ROB_ENTRIES];
+  logic [NUM_RD_PORTS-1:0][AXI_LEN_W-1:0] burst_len_q;
+  logic [NUM_RD_PORTS-1:0][AXI_ID_W-1:0] burst_id_q;
+  logic [NUM_RD_PORTS-1:0] burst_row;
+  logic [NUM_RD_PORTS-1:0] burst_last;
+  logic [NUM_RD_PORTS-1:0] burst_fits;
+
+  // Keep the length of every accepted address for its ID-table write
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      if (ar_fire[p]) begin
+        burst_len_q[p] <= m_axi_rd_arlen[p];
+        burst_id_q[p]  <= m_axi_rd_arid[p];
+      end
+    end
+  end
+
+  // Place each row burst within the beats of its entry. A row split at 4 KB
+  // has two bursts, the second starting where the first ended.
+  always_comb begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      rob_burst_t burst;
+      logic [ROB_BEAT_W-1:0] start;
+      int unsigned stop;
+
+      burst = issue_rob_burst[p];
+      start = burst.beat - entry_beat_q[burst.entry];
+      stop = int'(start) + int'(burst_len_q[p]) + 1;
+      burst_row[p] = issue_rob_burst_valid[p] && !burst.ctl;
+      burst_last[p] = entry_sent_q[burst.entry] + ROB_BURSTS_W'(1) == entry_bursts_q[burst.entry];
+      burst_fits[p] = (start == ROB_BEAT_W'(entry_asked_q[burst.entry])) &&
+          (entry_sent_q[burst.entry] < entry_bursts_q[burst.entry]) &&
+          (burst_last[p] ? (stop == int'(entry_beats_q[burst.entry]))
+                         : (stop < int'(entry_beats_q[burst.entry])));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_rob_alloc_valid) begin
+      entry_beats_q[issue_rob_alloc.entry] <= issue_rob_alloc.beats;
+      entry_beat_q[issue_rob_alloc.entry] <= issue_rob_alloc.beat;
+      entry_bursts_q[issue_rob_alloc.entry] <= issue_rob_alloc.bursts;
+      entry_asked_q[issue_rob_alloc.entry] <= '0;
+      entry_sent_q[issue_rob_alloc.entry] <= '0;
+    end
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      if (burst_row[p]) begin
+        entry_asked_q[issue_rob_burst[p].entry] <=
+            entry_asked_q[issue_rob_burst[p].entry] + ROW_BEATS_W'(burst_len_q[p]) + ROW_BEATS_W'(1);
+        entry_sent_q[issue_rob_burst[p].entry] <= entry_sent_q[issue_rob_burst[p].entry] + ROB_BURSTS_W'(1);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_burst
+    a_burst_write :
+    assert property (ar_fire[p] |=> issue_rob_burst_valid[p] &&
+        ({issue_rob_burst[p].ctl, issue_rob_burst[p].id} == burst_id_q[p]))
+    else $error("fsh_issue_chk: port %0d accepted address without its ID-table write", p);
+
+    a_row_burst_beats :
+    assert property (burst_row[p] |-> burst_fits[p])
+    else
+      $error(
+          "fsh_issue_chk: port %0d burst of %0d beats at beat %0d of entry %0d, which expects %0d beats in %0d bursts",
+          p,
+          int'(burst_len_q[p]) + 1,
+          issue_rob_burst[p].beat - entry_beat_q[issue_rob_burst[p].entry],
+          issue_rob_burst[p].entry,
+          entry_beats_q[issue_rob_burst[p].entry],
+          entry_bursts_q[issue_rob_burst[p].entry]
+      );
+  end
+
   // Cover points
   c_issue_page_split :
   cover property (issue_rob_alloc_valid && issue_rob_alloc.bursts == ROB_BURSTS_W'(2));
@@ -138,6 +219,8 @@ bind fsh_issue fsh_issue_chk #(
     .m_axi_rd_arburst       (m_axi_rd_arburst),
     .issue_rob_alloc_valid  (issue_rob_alloc_valid),
     .issue_rob_alloc        (issue_rob_alloc),
+    .issue_rob_burst_valid  (issue_rob_burst_valid),
+    .issue_rob_burst        (issue_rob_burst),
     .rob_issue_id_free_valid(rob_issue_id_free_valid),
     .rob_issue_id_free_id   (rob_issue_id_free_id)
 );

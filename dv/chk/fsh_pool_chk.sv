@@ -267,6 +267,8 @@ module fsh_pool_chk
       bins bf16 = {FMT_BF16};
       bins int8 = {FMT_INT8};
       bins int4 = {FMT_INT4};
+      bins fp8_e4m3 = {FMT_FP8_E4M3};
+      bins fp8_e5m2 = {FMT_FP8_E5M2};
     }
     cp_mode: coverpoint in_ctl.mode {
       bins sum = {MODE_SUM}; bins mean = {MODE_MEAN}; bins wsum = {MODE_WSUM};
