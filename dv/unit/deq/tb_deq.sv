@@ -101,7 +101,8 @@ module tb_deq
       if (fd == 0) $fatal(1, "FAIL deq: cannot open %s", path);
       fp8_codes = codes_run;
       report_rows = codes_run ? CODES_REPORT_ROWS : REPORT_ROWS;
-      $display("deq: reading %s%s", path, codes_run ? ", FP8 codes" : "");
+      if (codes_run) $display("deq: reading %s, FP8 codes", path);
+      else $display("deq: reading %s", path);
       pick_pattern();
     endfunction
 
