@@ -26,6 +26,12 @@ bits. Codeword j of a word holds elements 4j to 4j + 3 of the word in bits
 
 A bank holds C = ceil(``D_MAX``/64) words per feature for ``F_MAX`` features.
 
+The unit takes a parameter ``LANES`` (default ``POOL_LANES``), which you can
+lower only to lay it out at a reduced size. Such a build keeps the first
+LANES/N elements of every bank word, so its words are narrower by the same
+factor, and it reads the other elements as zero. LANES must be a multiple of
+4N, so that every kept codeword is whole.
+
 =====  ===========  ==========  ========================
 N      Word bits    Codewords   Banks per slot x depth
 =====  ===========  ==========  ========================
@@ -213,9 +219,11 @@ vector arrive in order and each vector once, that samples start only through
 the open gate, that releases follow start order, and that the counters only
 grow or clear.
 
-The unit test (``make test-spad``) runs three builds side by side:
+The unit test (``make test-spad``) runs four builds side by side:
 N = 16 with ``D_MAX`` = 256 and ``F_MAX`` = 64, N = 8 with ``D_MAX`` = 192
-and ``F_MAX`` = 20, and N = 2 with ``D_MAX`` = 80 and ``F_MAX`` = 18. Its
+and ``F_MAX`` = 20, N = 2 with ``D_MAX`` = 80 and ``F_MAX`` = 18, and the
+layout build, N = 2 with ``D_MAX`` = 256, ``F_MAX`` = 64 and ``LANES`` = 32,
+whose elements that are not kept must read as zero. Its
 reference model keeps the BF16 values written and the injected flips of
 every sample. The testbench writes the features of each sample in random
 order with random stalls and partial chunks, and it moves the gate levels
