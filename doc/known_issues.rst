@@ -30,24 +30,6 @@ Timing and sign-off
      - Their FP32 multipliers, adders and PEs are synthesized alone and
        linked, so no logic is optimized across a part boundary. Buffers are
        added after linking.
-   * - The scratchpad has no layout that passes
-     - Run ``spad`` (``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64, 50,352
-       cells after synthesis and 72 ``fakeram7_256x32`` macros) has had
-       three attempts, all stopped in detailed route. The first was stopped
-       by the out-of-memory killer at 20.7 GB with four threads. The second,
-       with the macro pins driven from the user's flops, needed 5,735 hold
-       buffers after clock tree synthesis, and its first detailed-route
-       iteration took 51 minutes, peaked at 22.4 GB and left 12,597
-       violations. The third, with falling-edge copies in the wrapper and
-       3 µm macro halos with 1 µm blockages, needed 31 hold buffers and
-       global routing ended without overflow, but its first detailed-route
-       iteration still took 61 minutes, peaked at 22.8 GB and left 14,303
-       violations, most of them end-of-line and spacing conflicts on M2 in
-       the standard-cell area. The second iteration had reached 10% after
-       20 minutes, with the machine in swap, and was stopped. The macro
-       count sets the die, and a route of this size does not fit the machine's 24 GB beside
-       another run. Laying out one scratchpad bank at a time, or tiling the
-       576-bit words from fewer, wider macros, are the next steps.
    * - RAM macro inputs rely on falling-edge copies for hold
      - Clock tree synthesis gives the macro clock pins a shallow tree with
        long wires, so at the fast corner a macro is clocked up to about
@@ -64,7 +46,8 @@ Timing and sign-off
      - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
        ``idx_row`` at 20.4 ps, ``idx_list`` at 21.3 ps, ``idx_off`` at
        22.3 ps, ``idx_walk`` at 25.0 ps, ``rob_win`` at 28.0 ps, and
-       ``flat`` and ``rob_rport`` at 35.8 ps of fast-corner hold, on inputs
+       ``flat`` and ``rob_rport`` at 35.8 ps and ``spad`` at 36.4 ps of
+       fast-corner hold, on inputs
        of the RAM macros, because the detailed route takes back a few
        picoseconds. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
@@ -80,10 +63,19 @@ Timing and sign-off
        table sizes are package constants. Logic in ``fsh_rob`` and ``fsh_idx``
        themselves (for example the ID free table and the order FIFO) is not
        laid out.
-   * - The scratchpad would be laid out at a size no test runs
-     - ``fsh_spad`` shrinks only to 42,759 cells at ARRAY_N 2, D_MAX 256,
-       F_MAX 64. Smaller D_MAX and F_MAX put its RAMs under 4,096 bits, so they
-       become flops (225,062 cells at the small build).
+   * - The scratchpad is laid out at 16 of its 64 lanes
+     - Run ``spad`` lays out ``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64
+       and LANES 16, which keeps the first 8 elements of every 32-element
+       bank word (14,779 cells and 20 macros, +509.7 ps at the slow corner).
+       The unit test runs the same build. Three runs at the full 64 lanes
+       (up to 50,352 cells after synthesis and 72 macros) were stopped in
+       detailed route. The out-of-memory killer stopped the first at 20.7 GB,
+       and the first iterations of the other two took 51 and 61 minutes,
+       peaked at 22.4 and 22.8 GB on a 24 GB machine and left 12,597 and
+       14,303 violations. A reduced layout does not carry the load and wire
+       length of the full-width read and write buses, which synthesis times
+       at full size (+342.5 ps, ``make synth-fsh_spad``). Smaller D_MAX and
+       F_MAX alone would put the RAMs under 4,096 bits, so they become flops.
    * - The netlist checks cover two runs
      - ``make gate`` (reset from X and the first top-level job) passes on the
        ``fsh_rob_bagq`` and ``fsh_ow`` layouts. ``make gate-top`` fails to

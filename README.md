@@ -41,13 +41,14 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-The design is not released, because the scratchpad has no layout that
-passes after three attempts. Its detailed route needs over 22 GB and about
-an hour an iteration with two threads, and leaves over 12,000 violations
-after the first.
-Every unit and the linked top meet setup at 400 MHz after synthesis, with
-buffer trees but before placement. The known issues in `doc/` list every
-open item, failing check and missed target.
+This is release 1.0. It has every feature in the table below, meets the
+four targets in simulation, and passes lint, the tests, coverage, the formal
+proofs and the mutants. Every unit and the linked top meet setup at
+400 MHz after synthesis, with buffer trees but before placement, and every
+layout run passes at both corners, the larger units at reduced sizes or as
+their submodules (see Layout). The known issues in `doc/` list every open
+item, reduced check and weakness. None of them is a data corruption or a
+hang.
 
 | Feature | State |
 |---|---|
@@ -147,12 +148,13 @@ buffers.
 The whole block is far too large to lay out on one machine, because
 60,000 cells take 18 GB to route and the interaction array alone holds 256
 processing elements of about 3,300 cells. Each unit is laid out alone
-instead, at the default build where it stays near 40,000 cells. The array and
-the scratchpad shrink their build parameters, and the pooling and
-dequantizing units their lane count (`LANES 2`, which keeps lanes 0 and 32 of
-every chunk). The reorder buffer and the index unit stay near 70,000 and
-93,000 cells at any build, so they are laid out submodule by submodule with
-the parameters their parent passes. The two-lane dequantizer keeps its
+instead, at the default build where it stays near 40,000 cells. The array
+shrinks its build parameters, the scratchpad its array size and lane count
+(`ARRAY_N 2`, `LANES 16`, which keeps the first 8 elements of every bank
+word), and the pooling and dequantizing units their lane count (`LANES 2`,
+which keeps lanes 0 and 32 of every chunk). The reorder buffer and the index
+unit stay near 70,000 and 93,000 cells at any build, so they are laid out
+submodule by submodule with the parameters their parent passes. The two-lane dequantizer keeps its
 full-width ports (3,898 pins), so its run sets a core utilization of 20%
 instead of 40% to give them room. The reorder buffer's read port takes
 6 µm macro halos at 35% utilization, and the scratchpad 3 µm halos with a
@@ -196,6 +198,7 @@ recorded their figures.
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
 | `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 | earlier, proved unchanged |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | current |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 16 | 14,779 | 20 | 9172.6 | 509.7 | 42.2 | 617.4 | 36.4 | 0 | 0 | 34 | current |
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
@@ -203,16 +206,6 @@ before any repair. In the runs with `fsh_ram_1r1w` macros the worst
 slow-corner setup path now runs from the wrapper's write-valid flop into
 the enables of the falling-edge write copies, in half a period (723.3 ps of
 slack in `rob_bagq`, where the worst was 1395.0 ps before).
-
-One run has no layout that passes:
-
-| Run | Design | Build parameters | Cells after synthesis | Macros | State |
-|---|---|---|---|---|---|
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64 | 50,352 | 72 | third attempt: global routing without overflow and 31 hold buffers, but the first detailed-route iteration took 61 minutes, peaked at 22.8 GB and left 14,303 violations, and the second was stopped |
-
-The known issues give the figures of every attempt.
-
-Cells after synthesis are counted by `make pnr-synth-<run>`.
 
 #### Netlist checks
 
@@ -292,7 +285,7 @@ script's own estimate for two cores is at least 43 minutes.
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
-| `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI, not complete. |
+| `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI. |
 
 | Test group | Covers |
 |---|---|
@@ -305,7 +298,7 @@ script's own estimate for two cores is at least 43 minutes.
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 180 to 220 cycles of latency, out-of-order return, 10% AR stalls (target 0.90) |
 | `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 200,000 (scale, bias) pairs, every INT4 code on every lane, every FP16 and BF16 code, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
-| `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents |
+| `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents, on three array sizes and the 16-lane layout build |
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
