@@ -957,6 +957,12 @@ module tb_rob;
         break;
       end
     end
+
+    // Stop random control reads and strays, then drain the reads already made
+    ctl_pct   = 0;
+    stray_pct = 0;
+    while ((ctl_issued != ctl_done) && (cycle - start <= limit)) @(posedge clk);
+    if (ctl_issued != ctl_done) fail($sformatf("%0d control reads open", ctl_issued - ctl_done));
     repeat (20) @(posedge clk);
     $display("rob: phase %s done in %0d cycles, %0d pieces, %0d errors so far", name,
              cycle - start, pieces_seen - pieces0, errors);
