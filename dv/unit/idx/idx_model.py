@@ -21,6 +21,8 @@ PAGE = 4096
 
 MODE_SUM, MODE_MEAN, MODE_WSUM = 0, 1, 2
 FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4 = 0, 1, 2, 3, 4
+FMT_FP8_E4M3, FMT_FP8_E5M2 = 5, 6
+FORMATS = 7
 ERR_NONE, ERR_OFFSET, ERR_IDX_RANGE, ERR_RD = 0, 3, 4, 5
 FP32_ONE = 0x3F800000
 
@@ -48,11 +50,16 @@ def recip_bits(length):
 
 def row_size(fmt, dim):
     return {FMT_FP32: 4 * dim, FMT_FP16: 2 * dim, FMT_BF16: 2 * dim,
-            FMT_INT8: dim + 8, FMT_INT4: dim // 2 + 8}[fmt]
+            FMT_INT8: dim + 8, FMT_INT4: dim // 2 + 8,
+            FMT_FP8_E4M3: dim, FMT_FP8_E5M2: dim}[fmt]
 
 
 def pitch(fmt, dim):
     return (row_size(fmt, dim) + 15) // 16 * 16
+
+
+def quantized(fmt):
+    return fmt in (FMT_INT8, FMT_INT4)
 
 
 def payload(fmt, dim):
@@ -151,9 +158,11 @@ def make_job(rng, mem, cfg):
     job.overlap = cfg.get("overlap", 0)
     width = 8 if job.wide else 4
     job.table_list = []
-    for _ in range(job.tables):
+    for t in range(job.tables):
         table = SimpleNamespace()
-        table.fmt = cfg.get("fmt", rng.randrange(5))
+        table.fmt = cfg.get("fmt", rng.randrange(FORMATS))
+        if "fmts" in cfg:
+            table.fmt = cfg["fmts"][t % len(cfg["fmts"])]
         rows_kind = rng.random()
         if rows_kind < 0.05:
             table.rows = 0
@@ -161,7 +170,8 @@ def make_job(rng, mem, cfg):
             table.rows = rng.randrange(1 << 31, 1 << 32)
         else:
             table.rows = rng.randrange(1, 2000)
-        table.base = rng.randrange(0, 1 << 46, 64)
+        table.rows = cfg.get("rows", table.rows)
+        table.base = rng.randrange(0, 1 << 46, cfg.get("base_align", 64))
         lengths = pick_lengths(rng, job.batch, cfg.get("profile", "mixed"))
         table.offsets = make_offsets(rng, job.batch, job.wide, lengths, cfg.get("corrupt", 0))
         valid_ends = [o for o in table.offsets if 0 <= o < (1 << 32)]
@@ -176,6 +186,8 @@ def make_job(rng, mem, cfg):
                     table.indices.append(rng.choice([-1, 1 << 32, (1 << 40) + 3, -(1 << 40)]))
                 else:
                     table.indices.append(-rng.randrange(1, 1000))
+            elif "ramp" in cfg:
+                table.indices.append(len(table.indices) % cfg["ramp"])
             elif table.rows == 0:
                 table.indices.append(rng.randrange(0, 100))
             else:
@@ -274,14 +286,14 @@ def predict(job, mem, bags, rows):
                 addr = table.base + row_index * pitch(table.fmt, dim)
                 weight = table.weights[position] if (job.mode == MODE_WSUM and not poison) \
                     else FP32_ONE
-                quantized = table.fmt in (FMT_INT8, FMT_INT4)
+                has_scale = quantized(table.fmt)
                 scale = (addr % BEAT) + payload(table.fmt, dim)
                 rows.append(dict(bag=bag_index, last_of_bag=int(k == length - 1), addr=addr,
                                  beats=beats_spanned(addr, row_size(table.fmt, dim)),
                                  poison=poison, err=err, weight=weight,
-                                 sb_en=int(quantized),
-                                 sb_beat=scale // BEAT if quantized else 0,
-                                 sb_word=(scale % BEAT) // 8 if quantized else 0))
+                                 sb_en=int(has_scale),
+                                 sb_beat=scale // BEAT if has_scale else 0,
+                                 sb_word=(scale % BEAT) // 8 if has_scale else 0))
 
 
 def suite_configs(name, rng):
@@ -302,7 +314,7 @@ def suite_configs(name, rng):
             dict(batch=48, tables=12, profile="mixed", corrupt=2, offset_errors=1),
             dict(batch=3, tables=2, profile="long", mode=MODE_WSUM, wide=0),
         ]
-        for fmt in range(5):
+        for fmt in range(FORMATS):
             configs.append(dict(batch=rng.randrange(1, 60), tables=rng.randrange(1, 9),
                                 fmt=fmt, profile="mixed", corrupt=rng.randrange(3),
                                 index_errors=rng.randrange(2)))
@@ -311,6 +323,16 @@ def suite_configs(name, rng):
                                 profile=rng.choice(["small", "medium", "mixed"]),
                                 corrupt=rng.randrange(3), offset_errors=rng.randrange(2),
                                 index_errors=rng.randrange(2), weight_errors=rng.randrange(2)))
+        return configs
+    if name == "fp8":
+        # Indices 0 to 63 from page-aligned bases put FP8 rows at every granule offset their D
+        # allows, and some of them end exactly on a 4 KB boundary (row 31 at D = 128). INT8
+        # tables of the same D share every job.
+        configs = []
+        for dim in range(16, 257, 16):
+            configs.append(dict(batch=8, tables=3, dim=dim, profile="fixed8", rows=64, ramp=64,
+                                base_align=PAGE, bad_index=0.01,
+                                fmts=[FMT_FP8_E4M3, FMT_FP8_E5M2, FMT_INT8]))
         return configs
     if name == "long":
         # One bag far larger than any buffer, then short bags again
@@ -420,7 +442,7 @@ def write_recip(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--suite", required=True,
-                        help="mixed, long, big, rate, sweepT_L_W (T tables, length L, "
+                        help="mixed, fp8, long, big, rate, sweepT_L_W (T tables, length L, "
                              "W 1 for 8-byte indices) or recip")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True, help="output folder, or file for recip")

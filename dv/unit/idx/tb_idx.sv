@@ -121,6 +121,7 @@ module tb_idx;
   real rate_min;
   longint timeout;
   longint reset_at;
+  int fp8_rows_min;
 
   // Progress
   longint cycle;
@@ -143,6 +144,7 @@ module tb_idx;
   int bag_job;
   longint half_armed_cycle[2];
   longint row_cycle[$];
+  int format_rows[8];
 
   function automatic void error(string message);
     errors++;
@@ -185,6 +187,24 @@ module tb_idx;
         row.sb_beat,
         row.sb_word
     );
+  endfunction
+
+  // First field of a row request that differs
+  function automatic string row_diff(rowreq_t got, rowreq_t want);
+    if (got.addr !== want.addr)
+      return $sformatf("addr (expected %h, actual %h)", want.addr, got.addr);
+    if (got.beats !== want.beats)
+      return $sformatf("beats (expected %0d, actual %0d)", want.beats, got.beats);
+    if (got.poison !== want.poison)
+      return $sformatf("poison (expected %0d, actual %0d)", want.poison, got.poison);
+    if (got.err !== want.err) return $sformatf("err (expected %0d, actual %0d)", want.err, got.err);
+    if (got.weight !== want.weight)
+      return $sformatf("weight (expected %h, actual %h)", want.weight, got.weight);
+    if (got.sb_en !== want.sb_en)
+      return $sformatf("sb_en (expected %0d, actual %0d)", want.sb_en, got.sb_en);
+    if (got.sb_beat !== want.sb_beat)
+      return $sformatf("sb_beat (expected %0d, actual %0d)", want.sb_beat, got.sb_beat);
+    return $sformatf("sb_word (expected %0d, actual %0d)", want.sb_word, got.sb_word);
   endfunction
 
   // Load the suite
@@ -549,10 +569,16 @@ module tb_idx;
           row_got = idx_issue_row;
           owner = job_of_row[rows_seen];
           if (row_got !== row_want.req) begin
+            bag_want = bag_exp[row_want.bag];
             error($sformatf(
-                  "row %0d (bag %0d): got %s; expected %s",
+                  "row %0d (bag %0d, %s, D %0d): %s; got %s; expected %s",
                   rows_seen,
                   row_want.bag,
+                  bag_want.fmt.name(),
+                  (int'(bag_want.meta.dim) + 1) * 16,
+                  row_diff(
+                      row_got, row_want.req
+                  ),
                   row_text(
                       row_got
                   ),
@@ -568,6 +594,7 @@ module tb_idx;
                   row_want.bag
                   ));
           end
+          format_rows[bag_exp[row_want.bag].fmt]++;
           job_rows_seen[owner]++;
           if (job_rows_seen[owner] == job_list[owner].rows) begin
             job_last_row[owner] = cycle;
@@ -621,6 +648,7 @@ module tb_idx;
     rows_seen = 0;
     jobs_sent = 0;
     row_cycle.delete();
+    foreach (format_rows[f]) format_rows[f] = 0;
     foreach (job_list[j]) begin
       job_rows_seen[j] = 0;
       job_first_offset_read[j] = -1;
@@ -684,6 +712,7 @@ module tb_idx;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 2000000;
     if (!$value$plusargs("rate_min=%f", rate_min)) rate_min = 0.0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("fp8_rows_min=%d", fp8_rows_min)) fp8_rows_min = 0;
 
     load_files();
     $display("idx: %s: %0d jobs, %0d bags, %0d rows, %0d memory beats, %0d failing beats", dir,
@@ -746,6 +775,13 @@ module tb_idx;
     end else if (rate_min > 0.0) begin
       error("too few rows to measure the rate");
     end
+
+    // Report rows of every format
+    $display("idx: rows of formats 0 to 6: %0d %0d %0d %0d %0d %0d %0d", format_rows[0],
+             format_rows[1], format_rows[2], format_rows[3], format_rows[4], format_rows[5],
+             format_rows[6]);
+    if (format_rows[FMT_FP8_E4M3] < fp8_rows_min || format_rows[FMT_FP8_E5M2] < fp8_rows_min)
+      error($sformatf("fewer than %0d rows of an FP8 format compared", fp8_rows_min));
 
     $display("idx: %0d control reads, %0d beats, %0d cycles", reads_done, beats_done, cycle);
     if (errors == 0) begin

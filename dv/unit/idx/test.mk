@@ -21,6 +21,7 @@ IDX_RUNS    := mixed:1:11:+bag_stall=30+row_stall=30+creq_stall=20+resp_gap=20+r
                mixed:2:12:+bag_stall=60+row_stall=10+creq_stall=50+resp_gap=10+jitter=400 \
                mixed:3:13:+bag_stall=5+row_stall=70+creq_stall=5+latency=20+jitter=0 \
                mixed:7:17:+bag_stall=90+row_stall=0+creq_stall=0+latency=20+jitter=4 \
+               fp8:10:20:+bag_stall=20+row_stall=20+creq_stall=10+resp_gap=10+fp8_rows_min=1000 \
                long:4:14:+bag_stall=20+row_stall=20+creq_stall=10+resp_gap=30 \
                big:6:16:+bag_stall=10+row_stall=10+timeout=4000000 \
                rate:5:15:+jitter=16+rate_min=0.99 \
