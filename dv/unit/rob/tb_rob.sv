@@ -22,9 +22,11 @@ module tb_rob;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  string phase_now = "start";
+
   task automatic fail(string msg);
     errors++;
-    if (errors <= 20) $display("ERROR %0d: %s", cycle, msg);
+    if (errors <= 20) $display("ERROR %0d, phase %s: %s", cycle, phase_now, msg);
   endtask
 
   // Design under test
@@ -215,9 +217,17 @@ module tb_rob;
     case (fmt)
       FMT_FP32: return 8;
       FMT_FP16, FMT_BF16: return 4;
-      FMT_INT8: return 2;
+      FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return 2;
       default: return 1;
     endcase
+  endfunction
+
+  function automatic bit has_scale(fmt_e fmt);
+    return (fmt == FMT_INT8) || (fmt == FMT_INT4);
+  endfunction
+
+  function automatic bit is_fp8(fmt_e fmt);
+    return (fmt == FMT_FP8_E4M3) || (fmt == FMT_FP8_E5M2);
   endfunction
 
   function automatic int payload_bytes(fmt_e fmt, int d);
@@ -225,7 +235,15 @@ module tb_rob;
   endfunction
 
   function automatic int row_bytes(fmt_e fmt, int d);
-    return payload_bytes(fmt, d) + (((fmt == FMT_INT8) || (fmt == FMT_INT4)) ? 8 : 0);
+    return payload_bytes(fmt, d) + (has_scale(fmt) ? 8 : 0);
+  endfunction
+
+  function automatic int piece_elems(fmt_e fmt);
+    return (fmt == FMT_FP32) ? 32 : 64;
+  endfunction
+
+  function automatic int piece_bytes(fmt_e fmt);
+    return piece_elems(fmt) * elem_bytes_x2(fmt) / 2;
   endfunction
 
   function automatic int row_pitch(fmt_e fmt, int d);
@@ -233,7 +251,7 @@ module tb_rob;
   endfunction
 
   function automatic int row_pieces(fmt_e fmt, int d);
-    return (fmt == FMT_FP32) ? (d + 31) / 32 : (d + 63) / 64;
+    return (d + piece_elems(fmt) - 1) / piece_elems(fmt);
   endfunction
 
   function automatic longint key_of(int job, int sample, int feature);
@@ -258,6 +276,20 @@ module tb_rob;
       if (err_beat.exists(b)) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // FP8 rows from row first on whose bytes span two 4 KB pages
+  function automatic int fp8_split_rows(int first);
+    int n;
+    longint unsigned last;
+    n = 0;
+    for (int r = first; r < rows.size(); r++) begin
+      if (is_fp8(bags[rows[r].bag].fmt) && !rows[r].poison) begin
+        last = rows[r].addr + longint'(row_bytes(bags[rows[r].bag].fmt, bags[rows[r].bag].dim)) - 1;
+        if ((rows[r].addr / 4096) != (last / 4096)) n++;
+      end
+    end
+    return n;
   endfunction
 
   // Add a bag and its rows
@@ -338,7 +370,7 @@ module tb_rob;
     q.poison = rows[r].poison;
     q.err = rows[r].err;
     q.weight = rows[r].weight;
-    q.sb_en = (b.fmt == FMT_INT8) || (b.fmt == FMT_INT4);
+    q.sb_en = has_scale(b.fmt);
     q.sb_beat = ROW_BEATS_W'((off + pay) / BEAT_BYTES);
     q.sb_word = 3'(((off + pay) % BEAT_BYTES) / 8);
     return q;
@@ -683,6 +715,7 @@ module tb_rob;
   done_s pool_q[$];
   longint grant_due[$];
   int pieces_seen = 0;
+  int fp8_pieces = 0;
   longint first_piece = -1;
   longint last_piece_cycle = -1;
 
@@ -706,6 +739,7 @@ module tb_rob;
     int chunk;
     int half;
     int gran;
+    string wrong;
 
     key = key_of(int'(pc.ctl.meta.job), int'(pc.ctl.meta.sample), int'(pc.ctl.feature));
     if (!bag_of.exists(key)) begin
@@ -754,29 +788,39 @@ module tb_rob;
       p = pidx % np;
       chunk = fp32 ? p / 2 : p;
       half = fp32 ? p % 2 : 0;
-      off = int'(rows[r].addr % BEAT_BYTES) + p * ((b.fmt == FMT_INT8) ? 64 : (b.fmt == FMT_INT4) ? 32 : 128);
+      off = int'(rows[r].addr % BEAT_BYTES) + p * piece_bytes(b.fmt);
       gran = (off / 16) % 4;
       poison = b.poison || rows[r].poison || row_rd_err(r);
       err = err_merge(err_merge(b.err, rows[r].err), row_rd_err(r) ? ERR_RD : ERR_NONE);
-      if ((pc.ctl.empty !== 1'b0) || (pc.ctl.chunk !== CHUNK_W'(chunk)) || (pc.ctl.half !== half[0]) ||
-          (pc.ctl.first_row !== (r == b.row0)) || (pc.ctl.last_row !== (r == b.row0 + b.rows - 1)) ||
-          (pc.last_piece !== (p == np - 1)) || (pc.ctl.poison !== poison) || (pc.ctl.err !== err) ||
-          (pc.ctl.weight !== rows[r].weight) || (pc.gran !== REL_GRAN_W'(gran))) begin
+      wrong = "";
+      if (pc.ctl.empty !== 1'b0) wrong = $sformatf("empty (expected 0, actual %0d)", pc.ctl.empty);
+      else if (pc.ctl.chunk !== CHUNK_W'(chunk))
+        wrong = $sformatf("chunk (expected %0d, actual %0d)", chunk, pc.ctl.chunk);
+      else if (pc.ctl.half !== half[0])
+        wrong = $sformatf("half (expected %0d, actual %0d)", half, pc.ctl.half);
+      else if (pc.ctl.first_row !== (r == b.row0))
+        wrong = $sformatf("first_row (expected %0d, actual %0d)", r == b.row0, pc.ctl.first_row);
+      else if (pc.ctl.last_row !== (r == b.row0 + b.rows - 1))
+        wrong = $sformatf("last_row (expected %0d, actual %0d)", r == b.row0 + b.rows - 1,
+                          pc.ctl.last_row);
+      else if (pc.last_piece !== (p == np - 1))
+        wrong = $sformatf("last_piece (expected %0d, actual %0d)", p == np - 1, pc.last_piece);
+      else if (pc.ctl.poison !== poison)
+        wrong = $sformatf("poison (expected %0d, actual %0d)", poison, pc.ctl.poison);
+      else if (pc.ctl.err !== err)
+        wrong = $sformatf("err (expected %0d, actual %0d)", err, pc.ctl.err);
+      else if (pc.ctl.weight !== rows[r].weight)
+        wrong = $sformatf("weight (expected %h, actual %h)", rows[r].weight, pc.ctl.weight);
+      else if (pc.gran !== REL_GRAN_W'(gran))
+        wrong = $sformatf("gran (expected %0d, actual %0d)", gran, pc.gran);
+      else if (!has_scale(b.fmt) && ({pc.bias, pc.scale} !== '0))
+        wrong = $sformatf("scale and bias (expected 0, actual %h %h)", pc.scale, pc.bias);
+      if (wrong != "") begin
         fail($sformatf(
-             "bag %0d row %0d piece %0d fields: chunk %0d half %0d first %0d last %0d lp %0d poison %0d err %0d gran %0d",
-             bi,
-             r - b.row0,
-             p,
-             pc.ctl.chunk,
-             pc.ctl.half,
-             pc.ctl.first_row,
-             pc.ctl.last_row,
-             pc.last_piece,
-             pc.ctl.poison,
-             pc.ctl.err,
-             pc.gran
+             "bag %0d (%s, D %0d) row %0d piece %0d: %s", bi, b.fmt.name(), d, r - b.row0, p, wrong
              ));
       end
+      if (is_fp8(b.fmt)) fp8_pieces++;
 
       // Accumulator ownership and the multiplier barrier
       if (bags[bi].acc[chunk] < 0) begin
@@ -832,17 +876,20 @@ module tb_rob;
 
       // Data and scale of good rows
       if (!poison) begin
-        elems = fp32 ? 32 : 64;
+        elems = piece_elems(b.fmt);
         if (d - p * elems < elems) elems = d - p * elems;
         span = elems * elem_bytes_x2(b.fmt) / 2;
-        src = rows[r].addr + longint'(p * ((b.fmt == FMT_INT8) ? 64 : (b.fmt == FMT_INT4) ? 32 : 128));
+        src = rows[r].addr + longint'(p * piece_bytes(b.fmt));
         for (int k = 0; k < span; k++) begin
           if (pc.data[8*(gran*16+k)+:8] !== mem_byte(src + longint'(k))) begin
-            fail($sformatf("bag %0d row %0d piece %0d data byte %0d", bi, r - b.row0, p, k));
+            fail($sformatf(
+                 "bag %0d (%s, D %0d) row %0d piece %0d: data byte %0d (expected %h, actual %h)",
+                 bi, b.fmt.name(), d, r - b.row0, p, k, mem_byte(src + longint'(k)),
+                 pc.data[8*(gran*16+k)+:8]));
             break;
           end
         end
-        if ((b.fmt == FMT_INT8) || (b.fmt == FMT_INT4)) begin
+        if (has_scale(b.fmt)) begin
           longint unsigned sa;
           logic [63:0] sb;
           sa = rows[r].addr + longint'(payload_bytes(b.fmt, d));
@@ -935,6 +982,7 @@ module tb_rob;
     int pieces0;
     start   = cycle;
     pieces0 = pieces_seen;
+    phase_now = name;
     $display("rob: phase %s, %0d bags, %0d rows", name, bags.size() - bag_ptr,
              rows.size() - row_ptr);
     while (1) begin
@@ -1002,7 +1050,7 @@ module tb_rob;
       d = 16 * $urandom_range(1, 16);
       f = $urandom_range(2, 6);
       fmts = new[5];
-      for (int k = 0; k < 5; k++) fmts[k] = fmt_e'($urandom_range(0, 4));
+      for (int k = 0; k < 5; k++) fmts[k] = fmt_e'($urandom_range(0, 6));
       n = $urandom_range(1, 4);
       for (int k = 0; k < n; k++) begin
         add_sample(job, k == n - 1, f, mode, d, fmts, 0, 6, 4, 5);
@@ -1015,33 +1063,61 @@ module tb_rob;
       if ($urandom_range(0, 99) < 3)
         err_beat[rows[i].addr/BEAT_BYTES+longint'($urandom_range(0, 1))] = 1'b1;
     end
+    $display("rob: %0d FP8 rows cross a 4 KB page", fp8_split_rows(row_ptr));
     run_phase("mixed", 200000);
   endtask
 
   task automatic phase_split();
     fmt_e fmts[];
+    int first;
+    int split;
+    longint unsigned page_end;
     set_defaults();
     fmts = new[1];
 
     // Rows that straddle a 4 KB page
-    for (int s = 0; s < 12; s++) begin
+    first = rows.size();
+    for (int s = 0; s < 24; s++) begin
       int   sm;
       int   job;
       fmt_e fmt;
       int   d;
       job = next_job++ % MAX_JOBS;
       sm  = next_sample++;
-      fmt = (s % 2 == 0) ? FMT_FP32 : FMT_INT8;
-      d   = (s % 2 == 0) ? 256 : 176;
+      case (s % 4)
+        0: begin
+          fmt = FMT_FP32;
+          d   = 256;
+        end
+        1: begin
+          fmt = FMT_INT8;
+          d   = 176;
+        end
+        default: begin
+          fmt = (s % 4 == 2) ? FMT_FP8_E4M3 : FMT_FP8_E5M2;
+          d   = 16 * $urandom_range(2, 16);
+        end
+      endcase
       add_bag(job, sm, 0, 1, 1'b1, FMT_BF16, MODE_SUM, d, 1,
               64'h11_0000_0000 + longint'(sm) * 64'h400, 1, 1'b0, 0);
       add_bag(job, sm, 1, 1, 1'b1, fmt, MODE_SUM, d, 6, 64'h0, 1, 1'b0, 0);
       for (int r = rows.size() - 6; r < rows.size(); r++) begin
-        rows[r].addr = 64'h40_0000_0000 + longint'($urandom_range(1, 1000)) * 4096 -
-            longint'(16 * $urandom_range(1, 40));
+        page_end = 64'h40_0000_0000 + longint'($urandom_range(1, 1000)) * 4096;
+        if (is_fp8(fmt)) rows[r].addr = page_end - longint'(16 * $urandom_range(1, d / 16 - 1));
+        else rows[r].addr = page_end - longint'(16 * $urandom_range(1, 40));
+      end
+
+      // An FP8 row that ends on the page boundary must not read the failing beat above it
+      if (is_fp8(fmt)) begin
+        page_end = 64'h41_0000_0000 + longint'(sm) * 4096;
+        rows[rows.size()-6].addr = page_end - longint'(d);
+        err_beat[page_end/BEAT_BYTES] = 1'b1;
       end
     end
     err_beat[rows[rows.size()-2].addr/BEAT_BYTES+1] = 1'b1;
+    split = fp8_split_rows(first);
+    $display("rob: %0d FP8 rows cross a 4 KB page", split);
+    if (split == 0) fail("no FP8 row crosses a 4 KB page");
     run_phase("split", 100000);
   endtask
 
@@ -1342,6 +1418,7 @@ module tb_rob;
     $display("rob: %0d command processor address handshakes reported", cmd_ar_seen);
     $display("rob: %0d strays flagged, %0d control reads, %0d row and control addresses",
              strays_seen, ctl_done, ar_count);
+    $display("rob: %0d FP8 pieces checked", fp8_pieces);
     if (errors == 0) $display("PASS rob");
     else $display("FAIL rob: %0d errors", errors);
     $finish;
