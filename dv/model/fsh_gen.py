@@ -100,8 +100,80 @@ def edge_f32(rng, values):
     return fm.bits_f32(edge_bits(rng, fm.f32_bits(values), EDGE_F32, EDGE_F32_NAN_INF))
 
 
+# FP8 codes of the OCP 8-bit floating point encodings
+E4M3 = fm.FMT_FP8_E4M3
+E5M2 = fm.FMT_FP8_E5M2
+FP8_FORMATS = (E4M3, E5M2)
+FP8_NAN = {E4M3: (0x7F, 0xFF), E5M2: (0x7D, 0x7E, 0x7F, 0xFD, 0xFE, 0xFF)}
+FP8_INF = {E4M3: (), E5M2: (0x7C, 0xFC)}
+FP8_MAX = {E4M3: (0x7E, 0xFE), E5M2: (0x7B, 0xFB)}
+FP8_SUBNORMAL = {E4M3: tuple(range(0x01, 0x08)) + tuple(range(0x81, 0x88)),
+                 E5M2: (0x01, 0x02, 0x03, 0x81, 0x82, 0x83)}
+FP8_NEG_ZERO = 0x80
+
+# Codes of 0 to 4, negated by the sign bit
+FP8_INT = {E4M3: (0x00, 0x38, 0x40, 0x44, 0x48), E5M2: (0x00, 0x3C, 0x40, 0x42, 0x44)}
+
+# Zeros, the smallest and largest subnormals, the smallest normals and one
+EDGE_FP8 = {E4M3: (0x00, 0x80, 0x01, 0x81, 0x07, 0x87, 0x08, 0x88, 0x38, 0xB8),
+            E5M2: (0x00, 0x80, 0x01, 0x81, 0x03, 0x83, 0x04, 0x84, 0x3C, 0xBC)}
+EDGE_FP8_NAN_INF = {fmt: FP8_NAN[fmt] + FP8_INF[fmt] + FP8_MAX[fmt] for fmt in FP8_FORMATS}
+
+# Kinds that put one special element into every even row, and kinds that fill whole rows
+FP8_SPARSE_KINDS = ("nan", "inf")
+FP8_ROW_KINDS = ("max", "subnormal", "negzero", "positive")
+
+
+def fp8_finite(fmt):
+    return np.array([c for c in range(256) if c not in FP8_NAN[fmt] + FP8_INF[fmt]], dtype=np.uint8)
+
+
+def fp8_kind_codes(fmt, kind):
+    codes = {
+        "nan": FP8_NAN[fmt],
+        "inf": FP8_INF[fmt],
+        "max": FP8_MAX[fmt],
+        "subnormal": FP8_SUBNORMAL[fmt],
+        "negzero": (FP8_NEG_ZERO,),
+        "positive": tuple(int(c) for c in fp8_finite(fmt) if 0 < c < 0x80),
+    }[kind]
+    if not codes:
+        raise CaseError(f"format {fmt} has no {kind} codes")
+    return np.array(codes, dtype=np.uint8)
+
+
+def encode_fp8_rows(rng, fmt, dim, rows, kind):
+    """FP8 rows of D codes, pitch D. Rows of the "codes" and "special" kinds draw all 256 codes.
+    The other kinds keep to finite codes, apart from a NaN or infinity now and then in an edge
+    row and the special elements of the kinds for directed cases."""
+    finite = fp8_finite(fmt)
+    out = np.empty((rows, dim), dtype=np.uint8)
+    for r in range(rows):
+        if kind in ("codes", "special"):
+            row = rng.integers(0, 256, dim, dtype=np.uint8)
+        elif kind == "int":
+            magnitude = np.array(FP8_INT[fmt], dtype=np.uint8)[rng.integers(0, 5, dim)]
+            row = magnitude | (rng.integers(0, 2, dim, dtype=np.uint8) << 7)
+        elif kind in FP8_ROW_KINDS:
+            row = rng.choice(fp8_kind_codes(fmt, kind), dim)
+        elif kind in ("normal", "finite", "edge") + FP8_SPARSE_KINDS:
+            row = rng.choice(finite, dim)
+            if kind == "edge":
+                row = edge_bits(rng, row, EDGE_FP8[fmt], EDGE_FP8_NAN_INF[fmt])
+            if kind in FP8_SPARSE_KINDS and r % 2 == 0:
+                row[rng.integers(0, dim)] = rng.choice(fp8_kind_codes(fmt, kind))
+        else:
+            raise CaseError(f"unknown value kind {kind} for an FP8 table")
+        out[r] = row
+    return out.tobytes()
+
+
 def encode_rows(rng, fmt, dim, rows, kind):
     """Random table contents as bytes, one row per pitch."""
+    if fmt in FP8_FORMATS:
+        return encode_fp8_rows(rng, fmt, dim, rows, kind)
+    if kind in FP8_SPARSE_KINDS + FP8_ROW_KINDS + ("codes", "finite"):
+        raise CaseError(f"value kind {kind} is for FP8 tables only")
     pitch = fm.row_pitch(fmt, dim)
     out = bytearray(rng.integers(0, 256, rows * pitch, dtype=np.uint8).tobytes())
     tiny = edge_scale(rng, kind) if fmt != fm.FMT_FP16 else np.float32(1.0)
@@ -142,6 +214,9 @@ def encode_rows(rng, fmt, dim, rows, kind):
 
 # Memory layout
 
+PAGE_BYTES = 4096
+
+
 class Layout:
     def __init__(self, rng, base):
         self.rng = rng
@@ -152,6 +227,25 @@ class Layout:
         addr = fm.round_up(self.next + gap, fm.BEAT_BYTES)
         self.next = addr + max(size, 1)
         return addr
+
+    def alloc_page_offset(self, size, offset):
+        """The next free address at the given offset within a 4 KB page."""
+        if offset % fm.BEAT_BYTES or not 0 <= offset < PAGE_BYTES:
+            raise CaseError(f"page offset 0x{offset:x} is not a 64-byte aligned offset within 4 KB")
+        addr = fm.round_up(self.next, PAGE_BYTES) + offset
+        if addr - PAGE_BYTES >= self.next:
+            addr -= PAGE_BYTES
+        self.next = addr + max(size, 1)
+        return addr
+
+    def alloc_page_end(self, size):
+        """An area that ends exactly at a 4 KB boundary. The page above it is left free, so
+        that a case can make it answer with an error."""
+        if size % fm.BEAT_BYTES:
+            raise CaseError(f"an area of {size} bytes cannot both start 64-byte aligned and end at 4 KB")
+        end = fm.round_up(self.next + size, PAGE_BYTES)
+        self.next = end + PAGE_BYTES
+        return end - size
 
 
 def expand_jobs(specs):
@@ -312,8 +406,20 @@ class CaseBuilder:
             tinfo["format"] = fmt
         else:
             rows = parse_int(tspec.get("rows", 64))
-            base = self.layout.alloc(rows * fm.row_pitch(fmt, dim))
-            self.put(base, encode_rows(rng, fmt, dim, rows, tspec.get("values", kind)))
+            size = rows * fm.row_pitch(fmt, dim)
+            if "base" in tspec:
+                base = parse_int(tspec["base"])
+                if any(beat in self.mem.beats for beat in beats_of(base, size)):
+                    raise CaseError(f"the table at 0x{base:x} overlaps memory already in use")
+            elif "page_offset" in tspec:
+                base = self.layout.alloc_page_offset(size, parse_int(tspec["page_offset"]))
+            elif tspec.get("ends_at_page", False):
+                base = self.layout.alloc_page_end(size)
+            else:
+                base = self.layout.alloc(size)
+            data = bytearray(encode_rows(rng, fmt, dim, rows, tspec.get("values", kind)))
+            self.set_codes(data, tspec.get("set", []), fmt, dim, rows)
+            self.put(base, data)
         tinfo["base"] = base
         tinfo["rows"] = rows
         tinfo["pitch"] = fm.row_pitch(fmt, dim)
@@ -373,6 +479,19 @@ class CaseBuilder:
             setattr(entry, "fmt" if name == "format" else name, parse_int(value))
         return entry
 
+    def set_codes(self, data, items, fmt, dim, rows):
+        """Place given FP8 codes at given rows and lanes."""
+        if items and fmt not in FP8_FORMATS:
+            raise CaseError("codes can be set in FP8 tables only")
+        for item in items:
+            row = parse_int(item["row"])
+            lanes = item["lanes"] if "lanes" in item else [item["lane"]]
+            lanes = range(dim) if lanes == "all" else [parse_int(k) for k in lanes]
+            if not 0 <= row < rows or not all(0 <= k < dim for k in lanes):
+                raise CaseError(f"row {row} lanes {list(lanes)} outside a table of {rows} rows of {dim}")
+            for lane in lanes:
+                data[row * dim + lane] = parse_int(item["code"])
+
     def bag_indices(self, table, sample):
         low, high = table["offsets"][sample], table["offsets"][sample + 1]
         if not 0 <= low <= high <= len(table["indices"]):
@@ -431,8 +550,22 @@ class CaseBuilder:
             if err["kind"] == "write":
                 self.pending_write_errors.append((info, parse_int(err["sample"]), parse_int(err.get("beat", 0)), resp))
                 continue
+            if err["kind"] == "past_table":
+                self.error_past_table(info, err, resp)
+                continue
+
             # A read error names one beat, the first of its target unless a beat is given
             addr = self.target_beats(info, err)[0]
+            self.mem.rd_err[addr] = resp
+
+    def error_past_table(self, info, err, resp):
+        """Error responses on the beats after the last row of a table, which no row read may touch."""
+        table = info["tables"][parse_int(err["table"]) - 1]
+        first = fm.round_up(table["base"] + table["rows"] * table["pitch"], fm.BEAT_BYTES)
+        for k in range(parse_int(err.get("beats", PAGE_BYTES // fm.BEAT_BYTES))):
+            addr = first + k * fm.BEAT_BYTES
+            if addr in self.mem.beats:
+                raise CaseError(f"the beat at 0x{addr:x} past table {err['table']} holds other data")
             self.mem.rd_err[addr] = resp
 
     def add_delays(self, info, delays):
@@ -479,9 +612,14 @@ class CaseBuilder:
 
 # Random cases
 
-RANDOM_FORMATS = ("fp32", "fp16", "bf16", "int8", "int4")
+RANDOM_FORMATS = ("fp32", "fp16", "bf16", "int8", "int4", "fp8_e4m3", "fp8_e5m2")
 RANDOM_MODES = ("sum", "mean", "wsum")
 RANDOM_BASES = (0x3_4000_0000, 0x0000_FFF8_0000, 0xFFFF_E000_0000, 0x10_0000)
+
+# Share of random FP8 tables whose rows draw all 256 codes. Such a row of D = 128 holds a NaN
+# with a chance of 0.63 (E4M3) to 0.95 (E5M2), so the other FP8 tables keep to finite codes
+# and most FP8 bags still give real sums
+FP8_ALL_CODES_RATE = 0.25
 
 # Faults a job may carry, with their relative weights
 FAULTS = {
@@ -550,6 +688,8 @@ def random_tables(rng, features, batch, dim, mode, budget):
             pitch = fm.row_pitch(fm.FORMAT_NAMES[fmt], dim)
             rows = 1 if rng.random() < 0.05 else int(rng.integers(2, max(3, min(512, 16384 // pitch)) + 1))
             tspec = {"format": fmt}
+            if fm.FORMAT_NAMES[fmt] in FP8_FORMATS and rng.random() < FP8_ALL_CODES_RATE:
+                tspec["values"] = "codes"
             owners.append(t)
         tspec["rows"] = rows
         shape = rng.choice(["empty", "short", "medium", "long"], p=[0.06, 0.44, 0.35, 0.15])
@@ -704,7 +844,7 @@ def add_fault(rng, build, job, name):
             choices.append("weight_addr")
         field_name = str(rng.choice(choices))
         if field_name == "format":
-            value = int(rng.integers(5, 256))
+            value = int(rng.integers(max(fm.FORMAT_NAMES.values()) + 1, 256))
         elif field_name == "dim":
             value = pick(rng, [0, job["dim"] + 16, job["dim"] - 16, job["dim"] + 1])
         else:
@@ -996,7 +1136,9 @@ def check_expectations(builder, results):
 def measure_line(builder, results, measure):
     kind = measure["kind"]
     if kind == "gather":
-        return f"measure gather {float(measure.get('target', 0.9))} 0.0\n"
+        # A target of null asks for the figure alone, written as a target of zero
+        target = measure.get("target", 0.9)
+        return f"measure gather {0.0 if target is None else float(target)} 0.0\n"
 
     # Overlap: steady-state cycles per sample against the larger of the gather and tile times
     result = results[0]
