@@ -112,10 +112,11 @@ TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_de
                       first_error_order empty_bag_mean slverr_last_row reset_mid_traffic \
                       desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers \
                       ecc_inject stray_after_reset cycle_stamps stop_idle_reset cq_full_reset
+TOP_DIRECTED_FP8   := fp8_specials fp8_nan_review fp8_4k_rows fp8_code7 fp8_all_formats
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
-                        f_not_multiple_n16 latency_every_f_n16
-TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8
-TOP_DIRECTED_mid     := latency_every_f_mid
+                        f_not_multiple_n16 latency_every_f_n16 $(TOP_DIRECTED_FP8)
+TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8 $(TOP_DIRECTED_FP8)
+TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8)
 TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
 
 # Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label
