@@ -32,7 +32,7 @@ module tb_perf_mon
   function automatic int bytes_of(fmt_e fmt);
     case (fmt)
       FMT_FP32, FMT_FP16, FMT_BF16: return 128;
-      FMT_INT8: return 64;
+      FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return 64;
       default: return 32;
     endcase
   endfunction
@@ -82,9 +82,15 @@ module tb_perf_mon
       return;
     end
     pool_rate = rate(piece_cycles, piece_bytes, 1.0);
-    $display(
-        "measure: gather into the pooling unit %.3f of 128 bytes a cycle (target %.2f), %0d pieces",
-        pool_rate, measure_value, piece_cycles.size());
+
+    // A target of zero asks for the figure alone
+    if (measure_value == 0.0)
+      $display("measure: gather into the pooling unit %.3f of 128 bytes a cycle (no target), %0d pieces",
+               pool_rate, piece_cycles.size());
+    else
+      $display(
+          "measure: gather into the pooling unit %.3f of 128 bytes a cycle (target %.2f), %0d pieces",
+          pool_rate, measure_value, piece_cycles.size());
     if (pool_rate < measure_value)
       report_error(
           $sformatf(

@@ -176,9 +176,30 @@ measure: measure-gather measure-overlap
 TESTS += measure
 test-measure: measure
 
-measure-gather measure-overlap: measure-%: top-build/default
+measure-overlap: top-build/default
 	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
-	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-$*: build failed"; fi
-	@echo "measure-$*: running measure_$*"
-	@$(call top_run_case,$(BUILD)/measure-$*/default/run,$(TOP_BUILD)/default,measure_$*,measure-$*)
-	@grep -q '^PASS' $(BUILD)/measure-$*/default/run/result
+	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-overlap: build failed"; fi
+	@echo "measure-overlap: running measure_overlap"
+	@$(call top_run_case,$(BUILD)/measure-overlap/default/run,$(TOP_BUILD)/default,measure_overlap,measure-overlap)
+	@grep -q '^PASS' $(BUILD)/measure-overlap/default/run/result
+
+# The FP8 run gives a figure beside the BF16 target, not a target of its own. It fails the
+# measurement only when it does not pass or prints no figure
+GATHER_DIR := $(BUILD)/measure-gather/default
+GATHER_FIGURE := sed -n 's/^measure: gather into the pooling unit //p'
+
+measure-gather: top-build/default
+	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
+	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-gather: build failed"; fi
+	@echo "measure-gather: running measure_gather"
+	@$(call top_run_case,$(GATHER_DIR)/run,$(TOP_BUILD)/default,measure_gather,measure-gather)
+	@echo "measure-gather: running fp8_gather"
+	@$(call top_run_case,$(GATHER_DIR)/fp8,$(TOP_BUILD)/default,fp8_gather,measure-gather fp8)
+	@bf16=$$($(GATHER_FIGURE) $(GATHER_DIR)/run/run.log 2>/dev/null); \
+	fp8=$$($(GATHER_FIGURE) $(GATHER_DIR)/fp8/run.log 2>/dev/null); \
+	echo "measure-gather: BF16 rows at D = 128 into the pooling unit: $${bf16:-not measured}"; \
+	echo "measure-gather: FP8 E4M3 rows at D = 256 into the pooling unit: $${fp8:-not measured}"; \
+	failed=""; \
+	grep -q '^PASS' $(GATHER_DIR)/run/result || failed="$$failed BF16"; \
+	if ! grep -q '^PASS' $(GATHER_DIR)/fp8/result || [ -z "$$fp8" ]; then failed="$$failed FP8"; fi; \
+	if [ -n "$$failed" ]; then echo "measure-gather: FAILED:$$failed"; exit 1; fi
