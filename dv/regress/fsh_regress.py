@@ -240,8 +240,10 @@ def coverage(args, runs, build):
             count("F = F_MAX", int(features == spec.f_max))
             count("D = D_MAX", int(job["dim"] == spec.d_max))
             count("D = 16", int(job["dim"] == 16))
+            count("jobs with FP8 tables", int(any(t["format"].startswith("fp8") for t in job["tables"])))
             for tspec in job["tables"]:
                 count(f"table {tspec['format']}")
+                count("FP8 tables of all 256 codes", int(tspec.get("values") == "codes"))
                 count("empty bags", sum(1 for bag in tspec["bags"] if not bag))
                 count("bags of 100 rows or more", sum(1 for bag in tspec["bags"] if len(bag) >= 100))
                 count("decreasing or out-of-range offsets", int("offsets" in tspec))
