@@ -407,6 +407,8 @@ class CaseBuilder:
         else:
             rows = parse_int(tspec.get("rows", 64))
             size = rows * fm.row_pitch(fmt, dim)
+
+            # Place the rows, then fill them
             if "base" in tspec:
                 base = parse_int(tspec["base"])
                 if any(beat in self.mem.beats for beat in beats_of(base, size)):
