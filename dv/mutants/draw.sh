@@ -99,7 +99,9 @@ pick() {
 # Draw from changed units only when a revision is given
 if [ -n "$since" ]; then
   units=$(for unit in $units; do
-    awk -F'\t' -v u="$unit" '$1 == u { found = 1 } END { exit !found }' "$candidates" && echo "$unit"
+    if awk -F'\t' -v u="$unit" '$1 == u { found = 1 } END { exit !found }' "$candidates"; then
+      echo "$unit"
+    fi
   done | xargs)
   echo "draw: lines changed since $since in units: $units"
 fi
