@@ -218,6 +218,22 @@ Tests
    * - The 2 by 2 array has no top-level build
      - ``ARRAY_N`` 2 is run by ``test-ia``, ``test-spad`` and the formal
        proofs only.
+   * - The row-burst assertion cannot catch a wrong row size
+     - ``a_row_burst_beats`` checks every row burst against the beats that
+       the reorder buffer was given for its row, but both take the count
+       from the same row request. A wrong size in the package functions is
+       caught by the index fetch test and by the top-level cases that
+       place an FP8 row's end at a 4 KB boundary with DECERR above it.
+   * - The reorder buffer proof has no FP8 rows
+     - The formal harness of the reorder buffer maps format codes above 4
+       to FP32, so the release-order proof covers the five formats of
+       release 1.0 only. FP8 rows are covered by simulation.
+   * - The onnxruntime cross-check leaves out jobs with values that are not
+       finite
+     - The model's own results are compared for every job, but most random
+       jobs with FP8 tables of all 256 codes hold a NaN or an infinity and
+       are not cross-checked. FP8 tables of finite codes and the model's
+       seven-format jobs are.
 
 Mutants
 =======
@@ -275,6 +291,11 @@ Performance and design weaknesses
        release at about 0.64 rows a cycle with 200 cycles of latency
      - The rate is bounded by 64 read IDs a port, not by the release
        window.
+   * - FP8 rows gather at half the byte rate of BF16 rows
+     - The pooling unit takes one 64-element piece a cycle, so FP8 E4M3 rows
+       at D = 256 reach 49.8% of 128 bytes a cycle under the gather
+       target's conditions (``make measure-gather``). The element rate is
+       that of BF16 rows. The gather target is stated for BF16 rows only.
    * - BF16 output rows leave at one beat every two cycles
      - A BF16 beat needs two lines of the single-port output buffer, so the
        writer reads every other cycle. The element rate equals that of FP32

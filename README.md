@@ -41,7 +41,8 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-This is release 1.0. It has every feature in the table below, meets the
+Release 1.0 has every feature in the table below except the FP8 tables,
+which were built after it as the first of the later features. It meets the
 four targets in simulation, and passes lint, the tests, coverage, the formal
 proofs and the mutants. Every unit and the linked top meet setup at
 400 MHz after synthesis, with buffer trees but before placement, and every
@@ -56,6 +57,7 @@ hang.
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
+| FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
 | Interaction array with the fixed latency formula | built, unit test at every F for N = 16, 8, 2; latency checked on every top-level sample |
@@ -67,7 +69,7 @@ hang.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`) |
-| Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports | `make measure-gather` |
+| Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
 | Bit-exact results | at least 99% of jobs | 100% of 693 jobs on the current RTL: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=381-400` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 7 listed exclusions, 75 of 75 cover points, with every tb_top build instrumented | `make coverage` |
@@ -281,7 +283,7 @@ script's own estimate for two cores is at least 43 minutes.
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Every tb_top build is instrumented (`COV_TOP_BUILDS`), and the top level on the macro models runs plain. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, and the release order at F = 2). The formal section of the test plan gives the harnesses, sizes and tasks. |
-| `make mutants` | The 30 one-line faults of `dv/mutants/table.tsv`, each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
+| `make mutants` | The 33 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units and 3 from the lines changed for FP8 tables), each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
@@ -296,7 +298,7 @@ script's own estimate for two cores is at least 43 minutes.
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 180 to 220 cycles of latency, out-of-order return, 10% AR stalls (target 0.90) |
-| `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 200,000 (scale, bias) pairs, every INT4 code on every lane, every FP16 and BF16 code, FP32 special values, random enable stalls and a reset in mid-run |
+| `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 200,000 (scale, bias) pairs, every INT4 code on every lane, every FP16 and BF16 code, every FP8 E4M3 and E5M2 code on every lane at every 16-byte alignment against ml-dtypes, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
 | `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents, on three array sizes and the 16-lane layout build |
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
@@ -304,14 +306,19 @@ script's own estimate for two cores is at least 43 minutes.
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
 | `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
 | `test-top-directed` | the directed cases of the design review table and the interface corner cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
-| `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails |
+| `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails. The gather run also measures FP8 rows, which have no target. |
 
 The reference model (`dv/model/fsh_model.py`) is written from the interface
 specification. onnxruntime runs the same jobs as a Gather, ReduceSum,
 Mul or Div and MatMul graph. Because it adds in its own order and keeps the
 pooled vectors in FP32, a result may differ from the model by 2^-6 of the dot
 product of the absolute pooled vectors, and that is the tolerance of the
-cross-check.
+cross-check. onnxruntime 1.32.0 (CPU provider, opset 19) reads FP8 E4M3 and
+E5M2 tensors, so each FP8 table enters the graph as an FP8 tensor and is
+cast to FP32 before the Gather, because a Gather on an FP8 tensor is
+rejected as an invalid graph. The cross-check leaves out jobs with a value
+that is not finite, which random FP8 rows of all 256 codes nearly always
+hold.
 
 `make model` runs the two Murphi models of the issuer and reorder buffer
 protocol (Debian package `rumur`) outside CI.
