@@ -46,7 +46,7 @@ Timing and sign-off
      - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
        ``idx_row`` at 20.4 ps, ``idx_list`` at 21.3 ps, ``idx_off`` at
        22.3 ps, ``idx_walk`` at 25.0 ps, ``rob_win`` at 28.0 ps, and
-       ``flat`` and ``rob_rport`` at 35.8 ps and ``spad`` at 36.4 ps of
+       ``flat`` and ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of
        fast-corner hold, on inputs
        of the RAM macros, because the detailed route takes back a few
        picoseconds. A larger run can lose more.
@@ -63,11 +63,12 @@ Timing and sign-off
        table sizes are package constants. Logic in ``fsh_rob`` and ``fsh_idx``
        themselves (for example the ID free table and the order FIFO) is not
        laid out.
-   * - The scratchpad is laid out at 16 of its 64 lanes
+   * - The scratchpad is laid out at 32 of its 64 lanes
      - Run ``spad`` lays out ``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64
-       and LANES 16, which keeps the first 8 elements of every 32-element
-       bank word (14,779 cells and 20 macros, +509.7 ps at the slow corner).
-       The unit test runs the same build. Three runs at the full 64 lanes
+       and LANES 32, which keeps the first 16 elements of every 32-element
+       bank word (27,070 cells and 36 macros, +502.0 ps at the slow corner).
+       The unit test runs the same build. A run at LANES 16 (14,779 cells,
+       20 macros) passed as well. Three runs at the full 64 lanes
        (up to 50,352 cells after synthesis and 72 macros) were stopped in
        detailed route. The out-of-memory killer stopped the first at 20.7 GB,
        and the first iterations of the other two took 51 and 61 minutes,

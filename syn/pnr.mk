@@ -30,9 +30,9 @@ PNR_PARAMS_flat      = ARRAY_N 16 D_MAX 256 F_MAX 64
 PNR_DESIGN_ia        = fsh_ia
 PNR_PARAMS_ia        = ARRAY_N 2 D_MAX 16 F_MAX 6
 PNR_DESIGN_spad      = fsh_spad
-# The scratchpad keeps 16 of its 64 lanes, a quarter of every RAM word, because
+# The scratchpad keeps 32 of its 64 lanes, half of every RAM word, because
 # its full width needs over 22 GB to route.
-PNR_PARAMS_spad      = ARRAY_N 2 D_MAX 256 F_MAX 64 LANES 16
+PNR_PARAMS_spad      = ARRAY_N 2 D_MAX 256 F_MAX 64 LANES 32
 # The scratchpad macros line the die edges with their pins facing the
 # channels between them. The channels are made wider than the blockage, so a
 # buffer on a macro pin net can be placed beside the pin.

@@ -222,7 +222,7 @@ grow or clear.
 The unit test (``make test-spad``) runs four builds side by side:
 N = 16 with ``D_MAX`` = 256 and ``F_MAX`` = 64, N = 8 with ``D_MAX`` = 192
 and ``F_MAX`` = 20, N = 2 with ``D_MAX`` = 80 and ``F_MAX`` = 18, and the
-layout build, N = 2 with ``D_MAX`` = 256, ``F_MAX`` = 64 and ``LANES`` = 16,
+layout build, N = 2 with ``D_MAX`` = 256, ``F_MAX`` = 64 and ``LANES`` = 32,
 whose elements that are not kept must read as zero. Its
 reference model keeps the BF16 values written and the injected flips of
 every sample. The testbench writes the features of each sample in random

@@ -56,10 +56,10 @@ module tb_spad;
       .ARRAY_N(2),
       .D_MAX  (256),
       .F_MAX  (64),
-      .LANES  (16),
+      .LANES  (32),
       .SAMPLES(16),
-      .NAME   ("n2_lanes16")
-  ) u_n2_lanes16 (
+      .NAME   ("n2_lanes32")
+  ) u_n2_lanes32 (
       .clk     (clk),
       .rst_n   (rst_n),
       .finished(finished[3]),

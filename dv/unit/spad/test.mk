@@ -18,7 +18,7 @@ SPAD_VLT_FLAGS := -fno-inline --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW
 .PHONY: test-spad
 test-spad:
 	@mkdir -p $(SPAD_BUILD)
-	@echo "spad: building N = 16, 8, 2 and the 16-lane layout build"
+	@echo "spad: building N = 16, 8, 2 and the 32-lane layout build"
 	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_spad \
 	  $(SPAD_VLT_FLAGS) \
 	  -Mdir $(SPAD_BUILD)/obj -o tb_spad $(SPAD_RTL) $(SPAD_CHK) $(SPAD_TB) \

@@ -150,7 +150,7 @@ The whole block is far too large to lay out on one machine, because
 processing elements of about 3,300 cells. Each unit is laid out alone
 instead, at the default build where it stays near 40,000 cells. The array
 shrinks its build parameters, the scratchpad its array size and lane count
-(`ARRAY_N 2`, `LANES 16`, which keeps the first 8 elements of every bank
+(`ARRAY_N 2`, `LANES 32`, which keeps the first 16 elements of every bank
 word), and the pooling and dequantizing units their lane count (`LANES 2`,
 which keeps lanes 0 and 32 of every chunk). The reorder buffer and the index
 unit stay near 70,000 and 93,000 cells at any build, so they are laid out
@@ -198,7 +198,7 @@ recorded their figures.
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
 | `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 | earlier, proved unchanged |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | current |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 16 | 14,779 | 20 | 9172.6 | 509.7 | 42.2 | 617.4 | 36.4 | 0 | 0 | 34 | current |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | current |
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
@@ -298,7 +298,7 @@ script's own estimate for two cores is at least 43 minutes.
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 180 to 220 cycles of latency, out-of-order return, 10% AR stalls (target 0.90) |
 | `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 200,000 (scale, bias) pairs, every INT4 code on every lane, every FP16 and BF16 code, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
-| `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents, on three array sizes and the 16-lane layout build |
+| `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents, on three array sizes and the 32-lane layout build |
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
