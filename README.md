@@ -97,17 +97,24 @@ top is linked from the unit netlists.
 
 | Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target |
 |---|---|---|---|---|---|
-| `fsh_cmd` | 34,708 | 0 | 3,365 | 1412.6 | `make synth-fsh_cmd` |
-| `fsh_idx` | 99,577 | 36 | 10,251 | 507.8 | `make synth-fsh_idx` |
+| `fsh_cmd` | 34,811 | 0 | 3,303 | 1432.4 | `make synth-fsh_cmd` |
+| `fsh_idx` | 99,389 | 36 | 10,221 | 532.9 | `make synth-fsh_idx` |
 | `fsh_issue` | 8,226 | 0 | 584 | 1458.1 | `make synth-fsh_issue` |
-| `fsh_rob` | 130,005 | 74 | 17,354 | 588.1 | `make synth-fsh_rob` |
-| `fsh_deq` (from parts) | 316,833 | 0 | 27,804 | 1231.3 | `make synth-fsh_deq` |
+| `fsh_rob` | 131,092 | 74 | 16,569 | 586.2 | `make synth-fsh_rob` |
+| `fsh_deq` (from parts) | 319,820 | 0 | 28,220 | 1214.3 | `make synth-fsh_deq` |
 | `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` |
 | `fsh_spad` | 67,558 | 96 | 8,126 | 342.5 | `make synth-fsh_spad` |
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` |
 | `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` |
 | `fsh_top` (linked) | 2,350,370 | 238 | 214,715 | 507.8 | `make synth-fsh_top SYN_RELINK=1` |
+
+The command processor, index fetch, reorder buffer and dequantizer were
+synthesized again after the FP8 tables were added, and their rows give
+those runs. The top was linked from the unit netlists of release 1.0 and
+was not linked again. In the dequantizer the FP8 conversion adds 2,987
+cells, and its worst path runs from the granule select of the reorder
+buffer's piece into the first-stage operand register.
 
 Every unit and the linked top meet setup. The top's worst path is the
 index unit's own, in the list reader's count of index beats still to be read
