@@ -203,7 +203,7 @@ recorded their figures.
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | current |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | earlier, proved unchanged |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
-| `deq` | `fsh_deq` | LANES 2 | 15,047 | 0 | 1917.4 | 805.5 | 44.0 | 1468.3 | 37.7 | 0 | 0 | 45 | current |
+| `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | current, with FP8 tables |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
 | `cmd` | `fsh_cmd` | default build | 34,430 | 0 | 5155.4 | 1107.1 | 37.5 | 1408.0 | 37.2 | 0 | 0 | 62 | earlier, proved unchanged |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | current |
