@@ -46,14 +46,14 @@ Timing and sign-off
      - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
        ``idx_row`` at 20.4 ps, ``idx_list`` at 21.3 ps, ``idx_off`` at
        22.3 ps, ``idx_walk`` at 25.0 ps, ``rob_win`` at 28.0 ps, and
-       ``flat`` and ``rob_rport`` at 35.8 ps and ``spad`` at 36.4 ps of
+       ``flat`` and ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of
        fast-corner hold, on inputs
        of the RAM macros, because the detailed route takes back a few
        picoseconds. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (21,910
-       and 15,047 cells, +244.8 ps and +805.5 ps at the slow corner). A
+       and 14,964 cells, +244.8 ps and +929.2 ps at the slow corner). A
        two-lane layout does not carry the load of the signals
        that fan out to all 64 lanes (the common enable, the row scale into every
        lane's operand register and the multiplier operands).
@@ -63,11 +63,12 @@ Timing and sign-off
        table sizes are package constants. Logic in ``fsh_rob`` and ``fsh_idx``
        themselves (for example the ID free table and the order FIFO) is not
        laid out.
-   * - The scratchpad is laid out at 16 of its 64 lanes
+   * - The scratchpad is laid out at 32 of its 64 lanes
      - Run ``spad`` lays out ``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64
-       and LANES 16, which keeps the first 8 elements of every 32-element
-       bank word (14,779 cells and 20 macros, +509.7 ps at the slow corner).
-       The unit test runs the same build. Three runs at the full 64 lanes
+       and LANES 32, which keeps the first 16 elements of every 32-element
+       bank word (27,070 cells and 36 macros, +502.0 ps at the slow corner).
+       The unit test runs the same build. A run at LANES 16 (14,779 cells,
+       20 macros) passed as well. Three runs at the full 64 lanes
        (up to 50,352 cells after synthesis and 72 macros) were stopped in
        detailed route. The out-of-memory killer stopped the first at 20.7 GB,
        and the first iterations of the other two took 51 and 61 minutes,
@@ -218,6 +219,22 @@ Tests
    * - The 2 by 2 array has no top-level build
      - ``ARRAY_N`` 2 is run by ``test-ia``, ``test-spad`` and the formal
        proofs only.
+   * - The row-burst assertion cannot catch a wrong row size
+     - ``a_row_burst_beats`` checks every row burst against the beats that
+       the reorder buffer was given for its row, but both take the count
+       from the same row request. A wrong size in the package functions is
+       caught by the index fetch test and by the top-level cases that
+       place an FP8 row's end at a 4 KB boundary with DECERR above it.
+   * - The reorder buffer proof has no FP8 rows
+     - The formal harness of the reorder buffer maps format codes above 4
+       to FP32, so the release-order proof covers the five formats of
+       release 1.0 only. FP8 rows are covered by simulation.
+   * - The onnxruntime cross-check leaves out jobs with values that are not
+       finite
+     - The model's own results are compared for every job, but most random
+       jobs with FP8 tables of all 256 codes hold a NaN or an infinity and
+       are not cross-checked. FP8 tables of finite codes and the model's
+       seven-format jobs are.
 
 Mutants
 =======
@@ -275,6 +292,11 @@ Performance and design weaknesses
        release at about 0.64 rows a cycle with 200 cycles of latency
      - The rate is bounded by 64 read IDs a port, not by the release
        window.
+   * - FP8 rows gather at half the byte rate of BF16 rows
+     - The pooling unit takes one 64-element piece a cycle, so FP8 E4M3 rows
+       at D = 256 reach 49.8% of 128 bytes a cycle under the gather
+       target's conditions (``make measure-gather``). The element rate is
+       that of BF16 rows. The gather target is stated for BF16 rows only.
    * - BF16 output rows leave at one beat every two cycles
      - A BF16 beat needs two lines of the single-port output buffer, so the
        writer reads every other cycle. The element rate equals that of FP32
