@@ -230,8 +230,11 @@ Corner cases of the specification
 Design review cases
 -------------------
 
-Every finding of the design review has at least one point. The finding is
-named by its failing case.
+Every finding of the design review of release 1.0 has at least one point.
+The finding is named by its failing case. The two findings on the FP8
+tables have no cover point. They are covered by the directed cases, unit
+tests and assertions that the design review names for them, which are
+described under the test groups below.
 
 .. list-table::
    :header-rows: 1
@@ -330,8 +333,10 @@ Formats, modes and errors
 -------------------------
 
 ``cg_pool_format_mode`` samples every piece with rows that enters the
-pooling unit. It has a bin for each of the five table formats, each of the
-three pooling modes and each of their 15 pairs.
+pooling unit. It has a bin for each of the seven table formats, each of the
+three pooling modes and each of their 21 pairs. The bins ``fp8_e4m3`` and
+``fp8_e5m2`` and their six pairs were added with the FP8 tables, after the
+coverage run recorded below, so no coverage run has counted them yet.
 
 ``cg_cmd_errors`` samples every job end that reaches the command processor
 and has one bin for every error code set in the job's error bits.
@@ -346,8 +351,14 @@ and has one bin for every error code set in the job's error bits.
      - Hit by
    * - ``cg_pool_format_mode``
      - pool
-     - every format with every pooling mode
+     - every format of release 1.0 with every pooling mode
      - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized``, ``mean_then_weighted`` and 18 more)
+   * - ``cg_pool_format_mode``, FP8 bins
+     - pool
+     - FP8 E4M3 and E5M2 with every pooling mode
+     - not yet measured. ``test-pool`` fails unless both FP8 formats reach
+       the unit in every mode, and ``fp8_specials`` and ``fp8_all_formats``
+       send them in every mode.
    * - ``cg_cmd_errors``
      - cmd
      - every error code in a job end
@@ -454,10 +465,45 @@ Dequantizer lanes
 ``make test-deq`` checks every lane of ``fsh_deq`` (64 lanes, with
 ``fsh_deq_chk`` bound) against values that ``deq_vectors.py`` computes with
 NumPy and ml_dtypes from the Numerics section of the interface
-specification. Every NaN is made canonical in the expected values. The
-generator also rounds a sample of about 47,000 finite quantized lanes with
+specification. FP8 codes are widened by ml_dtypes (``float8_e4m3fn``,
+``float8_e5m2``), and every NaN is made canonical in the expected values.
+Before it writes any vectors, the generator decodes each of the 256 codes of
+both FP8 encodings from its sign, exponent and mantissa fields with exact
+rationals, and it stops when ml_dtypes gives another FP32 encoding for any
+of them. It also rounds a sample of about 47,000 finite quantized lanes with
 exact rationals and stops when NumPy differs, and it stops when the host
 flushes subnormals.
+
+The test builds the testbench once and runs it on two vector files, first
+the FP8 codes and then the main vectors.
+
+FP8 codes
+~~~~~~~~~
+
+``deq_vectors.py --fp8-codes`` writes 1,344 rows of each FP8 encoding, and
+the testbench reads them with ``+fp8_codes``.
+
+==================  ==========================================================
+Rows                Contents
+==================  ==========================================================
+D = 64              1,024 rows. Row k holds code (k + l) mod 256 in lane l
+                    and is placed at granule k / 256, so every code meets
+                    every lane at each of the four granules once.
+D = 256             256 rows with the codes rotated through all four chunks,
+                    each chunk at a random granule
+every D             4 rows of random codes at each D from 16 to 256, so last
+                    chunks are partial
+==================  ==========================================================
+
+The run fails unless each encoding has had every code checked on every lane
+at every granule (65,536 code, lane and granule triples) and no row of
+another format was read. It prints the count of triples for each encoding,
+and on a mismatch the codes that gave a wrong lane. The reset comes after
+1,000 rows, and the run must also see stalls, bubbles, poisoned or empty
+pieces and every granule of both encodings.
+
+Main vectors
+~~~~~~~~~~~~
 
 ==================  ==========================================================
 Rows                Contents
@@ -471,6 +517,10 @@ INT4, random D      20,000 rows of the 16 codes in turn, rotated by one code
 FP16, BF16          every code once at D = 256, and random rows with special
                     codes at random D
 FP32, random D      2,000 rows of special, subnormal and random values
+FP8, random D       1,000 rows of each encoding, random codes with a fifth
+                    of them drawn from the zeros, the smallest and largest
+                    subnormals, the smallest normals, the largest finite
+                    values, one, the E5M2 infinities and the NaN codes
 ==================  ==========================================================
 
 Scales and biases are drawn from classes: special values (signed zeros,
@@ -484,14 +534,17 @@ generator counts the quantized lanes whose product or sum is a tie or
 overflows, and the NaN, infinite, subnormal, zero and negative zero
 results, and it fails when any count is zero.
 
+Testbench
+~~~~~~~~~
+
 The testbench plays the release register. The common enable and the input
 valid change in stretches of 1,000 cycles between full rate, random stalls,
 random bubbles and bursts. In a stalled cycle the input either holds or
-shows a random legal piece, which the unit must ignore. Every piece has a
-random granule, random bytes around it in the three beats and random
-control fields, and float pieces carry a random scale and bias. Two percent
-of the pieces are followed by a poisoned or empty copy. The testbench checks
-the following:
+shows a random legal piece of any of the seven formats, which the unit must
+ignore. Every piece has a random granule, unless the vector file fixes it,
+random bytes around it in the three beats and random control fields, and
+float pieces carry a random scale and bias. Two percent of the pieces are
+followed by a poisoned or empty copy. The testbench checks the following:
 
 * every lane below D of the piece's chunk, or of its half for FP32, bit for
   bit
@@ -501,16 +554,224 @@ the following:
 * valid low at once when ``rst_n`` is asserted in mid-run with pieces in the
   pipeline (the lost pieces are sent again)
 
-It fails unless every INT8 and INT4 code has been checked on every lane,
-every FP16 and BF16 code on some lane, every granule in every format, and
-stalls, bubbles, poisoned or empty pieces and the reset have occurred.
-Lanes at or above D, the other half of an FP32 piece and the lanes of
-poisoned and empty pieces carry no meaning and are not compared.
+The main run fails unless every INT8 and INT4 code has been checked on every
+lane, every FP16 and BF16 code on some lane, rows of all seven formats were
+read, every granule has been seen in every format, and stalls, bubbles,
+poisoned or empty pieces and the reset have occurred. Lanes at or above D,
+the other half of an FP32 piece and the lanes of poisoned and empty pieces
+carry no meaning and are not compared.
+The main run also prints how many FP8 codes, code and lane pairs and
+triples its random rows reached, but it does not require them all.
 
-The vector file takes about 280 MB and is removed after a pass, so that it
-is kept only for a failing run. ``make test-deq`` took 109 s and 122 s of
-CPU time on a machine loaded by other jobs (13 s for the vectors, 44 s for
-the build and 50 s for the run of 1.1 million cycles).
+The main vector file takes about 280 MB. Both files are removed after a
+pass, so that they are kept only for a failing run. ``make test-deq`` took
+68 s and 82 s of CPU time on a machine loaded by other jobs. Timed one by
+one, the main vectors took 11 s, the build 26 s (42 s of CPU time on two
+threads), the FP8 code vectors and their run of 5,383 cycles 1 s, and the
+main run of 1.1 million cycles 29 s.
+
+Pooling unit
+------------
+
+``make test-pool`` draws both FP8 formats like the other five. The
+reference ``pool_ref.py`` widens FP8 rows with ml_dtypes and replaces every
+NaN by the canonical one. In the sweep phase every job has a table of each
+of the seven formats, and in the random phase every table takes one of the
+seven at random. The corners phase adds the following bags for FP8:
+
+* for each encoding and mode, four rows at D = 256, each a permutation of
+  the 256 codes
+* the NaN codes (E4M3 0x7F and 0xFF, E5M2 0x7D to 0x7F and 0xFD to 0xFF)
+  between zeros and subnormals at D = 64, in two-row bags in every mode,
+  with weights 1.0 and -1.0 in weighted-sum mode
+* rows of alternating E5M2 +inf and -inf added to their own reverse, so
+  that +inf and -inf meet in every element, and two equal such rows with a
+  row of ones between them, so that the infinities survive, in every mode
+* weights of +0.0 and -0.0 on a row of E5M2 infinities
+* rows of -0.0 in both encodings, with one and three rows in every mode
+
+The testbench fails unless chunks of every format with rows and without
+poison have reached the unit in every mode, and it prints those counts per
+format. On seed 1, E4M3 gave 142, 172 and 145 such chunks in sum, mean and
+weighted-sum mode, and E5M2 138, 176 and 133.
+
+Index fetch
+-----------
+
+``make test-idx`` compares every row request field by field, so an FP8 row
+is checked for its address from the pitch, its beat count and a clear
+``sb_en``. Every suite prints the rows it compared for each format. The
+``mixed`` suite draws the format of each table from all seven and has 25
+jobs per seed, one of them of each format alone.
+
+The ``fp8`` suite (model seed 10, simulator seed 20) has one job for each D
+from 16 to 256. Each job has three tables of 64 rows at 4 KB-aligned bases,
+in E4M3, E5M2 and INT8, and eight bags of eight lookups whose indices run
+from 0 to 63 in turn, with 1% of them out of range. The rows then start at
+every granule offset that their D allows, and wherever D divides 4 KB some
+rows end exactly at a 4 KB boundary (index 31 at D = 128, index 63 at
+D = 64). The run fails with fewer than 1,000 rows of either FP8 format
+(``+fp8_rows_min=1000``). It compared 1,024 rows of each.
+
+Reorder buffer
+--------------
+
+In ``make test-rob`` the mixed phase draws all seven formats. The split
+phase has 24 samples that take in turn FP32 at D = 256, INT8 at D = 176,
+and E4M3 and E5M2 at a random D from 32 to 256. Five rows of every FP8
+sample cross a 4 KB page by a random number of granules, and the sixth ends
+exactly at a page boundary below a failing beat. A read of that beat would
+poison the row, which the testbench does not expect. The phase fails
+unless some FP8 row crosses a page, and it prints how many do (60 on
+seed 1). For every row without a scale and bias, FP8 included, each piece
+must carry a scale and bias of zero. The run prints the FP8 pieces it
+checked (1,942 on seed 1 of the two-port build).
+
+Command processor
+-----------------
+
+In ``make test-cmd`` the table entries of valid jobs take formats 0 to 6
+at random. The descriptor checks send format 7 and format 255 as faults,
+each twice between valid jobs, and the random jobs draw them among the
+other faults. The testbench's model of the rules rejects every format above
+6 with ``DESC_INVALID``.
+
+Reference model
+---------------
+
+``make test-model`` checks the model's FP8 handling against forms written
+from the encoding definitions, not against ml_dtypes.
+
+=======================  =====================================================
+Check                    Contents
+=======================  =====================================================
+FP8 widening             every code of each encoding at every element position
+                         of a D = 256 row, every shorter D reading only its
+                         first D bytes, the NaN codes, and the largest finite
+                         values, infinities, smallest and largest subnormals,
+                         smallest normals, one and -0.0, bit for bit
+NaN and infinity         each step on its own (0 x inf in a weight and in a
+                         pair product, inf - inf in a sum, a mean and a pair's
+                         partial sums, FP16, BF16, FP32 and INT8 NaN sources,
+                         E4M3 0xFF, E5M2 0xFD) must give 0x7FC00000 only.
+                         Whole jobs at D = 16 with E4M3 0xFF, E5M2 0xFD, E5M2
+                         +inf and -inf in one element and a zero weight on
+                         +inf must give the canonical NaN, and E5M2 +inf and
+                         -inf with non-zero weights must stay infinite, in
+                         every mode, in both output formats, in the pooled
+                         element and in the pairs that meet it.
+Seven formats            one job of all seven formats in each mode (sum at
+                         D = 64 with INT64 lists, mean at D = 48 with BF16
+                         output and the dense vector first, weighted sum at
+                         D = 128 with a BF16 dense vector), pooled vectors
+                         and output rows against scalar forms
+FP8 row size             for each encoding and every D from 16 to 256, a bag
+                         that reads the last row of a table ending exactly at
+                         0x11000, with DECERR on the beat above, must complete
+                         without an error and match the scalar form
+Descriptor rules         table formats 7 and 255 are rejected
+=======================  =====================================================
+
+The onnxruntime cross-check runs the three seven-format jobs as well. Each
+FP8 table enters the graph as an FP8 tensor (``FLOAT8E4M3FN``,
+``FLOAT8E5M2``) and is cast to FP32 before the Gather. The check must also
+find a wrong pooled element planted in the E4M3 feature and in the E5M2
+feature. Jobs holding a value that is not finite are left out of the
+cross-check.
+
+Top level
+---------
+
+The random jobs of ``make test-top`` and ``make regress`` give every table
+one of the seven formats with equal chance. A quarter of the FP8 tables that
+hold their own rows draw all 256 codes, and the others draw finite codes.
+A random fault on a table format writes a code from 7 to 255. The summary
+of ``make regress`` counts the jobs with FP8 tables and the FP8 tables of
+all 256 codes.
+
+``make test-top-directed`` runs five FP8 cases on all three builds. Jobs
+whose D lies above a build's ``D_MAX`` run only on the builds that hold
+them.
+
+=====================  ========================================================
+Case                   Contents
+=====================  ========================================================
+``fp8_specials``       a table for each kind of row in both encodings (a NaN
+                       in every other row, an E5M2 infinity in every other
+                       row, the largest finite values, subnormals, -0.0 and
+                       positive values) at D = 64 in every mode, at D = 16
+                       with INT64 lists, BF16 output and a BF16 dense vector
+                       first, at D = 128 in mean mode and at D = 256 in
+                       weighted-sum mode
+``fp8_nan_review``     the design review's NaN cases: E4M3 0xFF, E5M2 0xFD,
+                       E5M2 +inf and -inf in one element, weights of +0.0 and
+                       -0.0 on infinities and a zero weight on a whole row of
+                       +inf, and every NaN code of both encodings, in every
+                       mode
+``fp8_4k_rows``        for every D from 16 to 256, tables at page offsets
+                       0xFC0 and 0xF00 whose rows cross a 4 KB boundary, and
+                       two tables that end exactly at a 4 KB boundary with
+                       DECERR on the whole page above. Two more jobs read the
+                       last row of tables at 0x20000 (D = 64, index 63) and
+                       0x10000 (D = 128, index 31), each ending exactly at a
+                       4 KB boundary with DECERR above.
+``fp8_code7``          format code 7 and the codes 0x0D and 0x86, whose low
+                       three bits read as FP8 formats, rejected with
+                       ``DESC_INVALID``, among valid FP8 jobs
+``fp8_all_formats``    all seven formats in one job, in every mode, with INT32
+                       and INT64 lists, FP32 and BF16 output, empty bags, edge
+                       values and, at D = 256, FP8 tables of all 256 codes
+=====================  ========================================================
+
+At D = 16, 32 and 64 no FP8 row can cross a 4 KB boundary, because the
+table base is 64-byte aligned and the pitch divides 4 KB. At those D,
+``fp8_4k_rows`` places the boundary between rows and at the end of the last
+row.
+
+``make measure-gather`` also runs ``fp8_gather``, the gather measurement
+with E4M3 rows at D = 256 in place of BF16 rows at D = 128 and otherwise
+the same conditions (default build, 16 samples of eight tables, 32 lookups a
+bag, 190 to 210 cycles of read latency, 10% address stalls). The figure has
+no target of its own. The measurement fails when the case fails or prints
+no figure. An FP8 piece carries 64 bytes, so one piece a cycle gives 0.5 of
+128 bytes a cycle.
+
+==========================  ================  ================  =============
+Rows                        Into the pooling  At the read       Target
+                            unit              ports
+==========================  ================  ================  =============
+BF16, D = 128               0.991             0.987             0.90
+FP8 E4M3, D = 256           0.498             0.498             none
+==========================  ================  ================  =============
+
+The figures are in units of 128 bytes a cycle, from ``make measure-gather``.
+The FP8 run delivered 16,448 pieces into the pooling unit, about one a
+cycle.
+
+Row burst assertions
+--------------------
+
+``fsh_issue_chk`` holds two assertions on the issuer's row bursts. They run
+wherever the checker is bound, which is ``test-rob``, ``test-rob_gather``
+and every ``tb_top`` build.
+
+======================  ======================================================
+Assertion               Check
+======================  ======================================================
+``a_burst_write``       every accepted read address is followed in the next
+                        cycle by the reorder buffer's ID-table write with the
+                        same ID
+``a_row_burst_beats``   every row burst starts where the row's previous burst
+                        ended, the row has no more bursts than it was
+                        allocated, and its last burst ends exactly at the beat
+                        count that the reorder buffer expects for the row
+======================  ======================================================
+
+Both the issuer's burst lengths and the reorder buffer's expected beats come
+from the ``beats`` field of the same row request. ``a_row_burst_beats``
+therefore checks the issuer against the reorder buffer, not the row size
+itself. The row size is checked by ``test-idx``, which compares the beat
+count of every row request with its model, and by ``fp8_4k_rows``.
 
 Measured coverage
 =================
@@ -519,7 +780,11 @@ The figures below come from the test and coverage stages of ``.ci/run``
 (``make coverage-clean test COVERAGE=1`` and ``make coverage-report``), on
 100 run files: every unit test group, ``test-macros``, the ``test-top`` and
 ``test-top-directed`` runs on all three builds and both measurements.
-Every one of the 75 cover points was hit.
+Every one of the 75 cover points was hit. These figures were taken on
+release 1.0. The FP8 tables changed the RTL of the index fetch, the
+reorder buffer window, the command fetch, the package and the dequantizer,
+and added ``fsh_fp8_to_fp32`` and the FP8 bins of ``cg_pool_format_mode``.
+The figures have not been taken again since.
 
 .. list-table::
    :header-rows: 1
