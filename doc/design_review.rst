@@ -166,3 +166,60 @@ the design as it stands.
        error occurred.
      - ``first_error_order`` in ``test-top-directed``.
      - passes
+
+FP8 tables
+==========
+
+The plan for the FP8 tables was reviewed by one reviewer, who worked
+concrete cases through it. The last column says whether the tests and runs
+named passed on the design with FP8 tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 27 20 15
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - FP8 rows are sized as INT8 rows. An FP8 row at D = 128 and index 31
+       of a table at 0x10000 ends exactly at 0x11000. Sized as 136 bytes it
+       crosses the 4 KB boundary and is split, and its second burst reads a
+       beat that the memory answers with DECERR, so a valid index poisons
+       its bag. If the issuer sizes the row by D bytes while the reorder
+       buffer expects the INT8 beat count (one beat against two at D = 64),
+       the row never completes and the job hangs.
+     - high
+     - An FP8 row is D bytes with a pitch of D, and at byte offset o in its
+       beat it spans ceil((o + D) / 64) beats. One package function gives
+       the row size of every format, and the index fetch computes each
+       row's beats with it. The issuer and the reorder buffer take the beat
+       count from the row request.
+     - ``fp8_4k_rows`` in ``test-top-directed``, which reads the last rows
+       of tables that end exactly at a 4 KB boundary with DECERR on the
+       page above, among them index 63 at D = 64 from 0x20000 and index 31
+       at D = 128 from 0x10000. The ``fp8`` suite of ``test-idx``, the FP8
+       samples of the split phase of ``test-rob``, and the assertion
+       ``a_row_burst_beats`` of the issuer checker in every top-level test.
+       Both sides of that assertion take the beat count from the same row
+       request, so it checks the issuer against the reorder buffer, not
+       the row size function.
+     - passes, with the assertion run in ``test-rob``, the FP8 directed
+       cases on all three builds and ``make measure-gather``, not yet in
+       ``test-top`` or the other directed cases
+   * - The model gives a negative NaN. ml_dtypes widens E4M3 0xFF and E5M2
+       0xFD, 0xFE and 0xFF to 0xFFC00000, and x86 gives the same negative
+       NaN for inf - inf and 0 x inf, while the hardware gives the canonical
+       0x7FC00000. A random FP8 row of D = 128 holds a NaN with a
+       probability of 0.63 (E4M3) to 0.95 (E5M2), so nearly every FP8 job
+       would miss bit for bit.
+     - high
+     - The model replaces every NaN by the canonical NaN after each
+       conversion and each arithmetic step.
+     - ``fp8_nan_review`` in ``test-top-directed`` (E4M3 0xFF, E5M2 0xFD,
+       E5M2 +inf and -inf summed in one element, and zero weights on
+       infinite elements, compared bit for bit), the FP8 NaN and infinity
+       checks of ``test-model``, and the FP8 NaN corner bags of
+       ``test-pool``.
+     - passes
