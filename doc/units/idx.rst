@@ -297,7 +297,7 @@ output stalls, counted from the 2,000th row to the last.
 Case                                                               Rows a cycle
 =================================================================  ============
 32 lookups a bag, 8 tables, an INT32 job then an INT64 weighted    0.9998
-1 lookup a bag, 63 tables, INT32                                   0.94
+1 lookup a bag, 63 tables, INT32                                   0.93
 8 lookups a bag, 63 tables, INT64                                  0.60
 =================================================================  ============
 
@@ -307,8 +307,8 @@ W = 1 for INT64 indices) when you list them in ``IDX_RUNS`` with model seed
 ``make test-idx IDX_RUNS=sweep8_1_1:8:18:+jitter=16``. They give 1.0 for 2, 4
 and 8 lookups at 63 tables with INT32 indices, for 16 lookups at 63 tables
 with INT64 indices, and for one table with 1 or 8 lookups and either index
-width (0.9998 for 1 lookup with INT32 indices). They give 0.58 to 0.68 for 1
-to 8 lookups with INT64 indices and 8 or 63 tables. With 8-byte
+width. They give 0.58 to 0.68 for 1 to 8 lookups with INT64 indices and 8
+or 63 tables. With 8-byte
 indices and fewer than 16 lookups a bag,
 almost every bag of a many-table job needs one new index beat, and the 16
 index tags then limit the unit to about 16 beats, or 128 indices, per read
@@ -341,13 +341,18 @@ buffer and the RAMs run in every test.
 =================  ====================================================================
 Suite              Content
 =================  ====================================================================
-``mixed``          23 jobs per seed, B up to 300, T up to 63, FP32 to INT4 in every mode,
-                   INT32 and INT64, empty bags, decreasing, negative and too large
+``mixed``          25 jobs per seed, B up to 300, T up to 63, all seven formats in every
+                   mode, INT32 and INT64, empty bags, decreasing, negative and too large
                    offsets, indices equal to ``rows``, negative and above 2^32,
                    tables with no rows, failing offset, index and weight beats, mean
                    bags above 32. Run with four seeds and stall mixes, one of them
                    with a reset after 30,000 cycles and a full rerun from the first
                    cycle after it.
+``fp8``            one job for each D from 16 to 256, each with an E4M3, an E5M2 and an
+                   INT8 table of 64 rows at a 4 KB-aligned base, indices 0 to 63 in turn,
+                   so that FP8 rows start at every granule offset and some end exactly
+                   at a 4 KB boundary. At least 1,000 rows of each FP8 format must be
+                   compared.
 ``long``           bags of about 3,000 and 5,000 lookups, far beyond every buffer
 ``big``            B = 65,535 with INT64 and INT32 offsets, mostly empty bags
 ``rate``           the rate target, which must reach 0.99 rows a cycle, and a check
@@ -356,6 +361,7 @@ Suite              Content
 ``sweep``          rate measurements at 63 tables, printed only
 =================  ====================================================================
 
-The model draws no FP8 tables, so this test does not exercise the FP8 row
-size and pitch. Bags longer than about 5,000 lookups are not simulated. The
+Every suite prints the rows it compared for each format, and a wrong row
+request is reported with its format, its D and the first field that
+differs. Bags longer than about 5,000 lookups are not simulated. The
 counters that carry lengths and beat counts are sized for 2^32 - 1 lookups.
