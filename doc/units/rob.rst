@@ -299,7 +299,7 @@ model writes a bag's vector 20 enabled cycles after the bag's last piece
 ================  ==========================================================
 Phase             Case
 ================  ==========================================================
-mixed             random formats FP32 to INT4, D, modes, bag sizes,
+mixed             random formats (all seven), D, modes, bag sizes,
                   poisoned requests and bags, failed beats shared by two
                   rows, out-of-order and interleaved return, address and
                   pipeline stalls, control reads on all requesters, stray
@@ -307,7 +307,10 @@ mixed             random formats FP32 to INT4, D, modes, bag sizes,
 ctl_shared        two control bursts on one command tag split at 4 KB and
                   three on one index tag, eight of each, among other tags'
                   beats and row traffic
-split             FP32 and INT8 rows across 4 KB pages, one failed
+split             24 samples of FP32 at D = 256, INT8 at D = 176, and E4M3
+                  and E5M2 at random D from 32 to 256, with rows across
+                  4 KB pages and one failed. One row of every FP8 sample
+                  ends exactly at a page boundary below a failing beat.
 int8_d16          INT8 rows at D = 16 completing on both ports in one cycle
 slverr_last       SLVERR on a bag's last row, returned after the next bag
 full              every entry reserved and both data stores full
@@ -320,8 +323,16 @@ starve            first table row of samples 0 and 1 returned 3,000 cycles
 far_ahead         a 600-row bag with tokens ahead of allocation
 ================  ==========================================================
 
-The testbench draws no FP8 rows, and its own row and piece sizes cover
-only the formats FP32 to INT4.
+The testbench computes the row size, the pieces and their byte offsets for
+all seven formats. Every piece of a row without a scale and bias must carry
+a scale and bias of zero, and a wrong piece is reported with its format, D
+and the first field that differs. A read past the end of an FP8 row that
+ends at a page boundary would fetch the failing beat above it and poison
+the row, which the testbench does not expect. The split phase fails unless
+an FP8 row crosses a page, and each run prints how many FP8 rows cross a
+page and how many FP8 pieces it checked. The issuer's checker
+``fsh_issue_chk`` is bound in both builds, so its row burst assertions run
+on every row.
 
 ``make test-rob_gather`` measures release throughput with 180 to 220 cycles
 of memory latency, random return order and 10% address stalls, with seed 4.
