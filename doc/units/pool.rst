@@ -306,22 +306,25 @@ converted row, and every chunk with the reference. The testbench is also
 built at LANES 2 and run on the first seed, where the built lanes must
 match the reference and every other lane must be zero.
 
-The reference model computes, in NumPy float32, the dequantized values,
-the weighted terms, the sums in index-list order and the mean, rounds with
-ml_dtypes BF16 and replaces every NaN by the canonical one. It draws the
-formats FP32 to INT4 only, so this test sends no FP8 pieces.
+The reference model computes, in NumPy float32, the dequantized values
+(FP8 rows widened by ml_dtypes), the weighted terms, the sums in index-list
+order and the mean, rounds with ml_dtypes BF16 and replaces every NaN by the
+canonical one. It draws all seven table formats.
 
 ================  ==========================================================
 Phase             Contents
 ================  ==========================================================
 corners           every FP16 and BF16 encoding, INT8 and INT4 values 0 to
                   255 and 0 to 15 under special scales and biases, FP32
-                  special values, and -0.0 rows in every format and mode
+                  special values, every FP8 code of both encodings in
+                  every mode, the FP8 NaN codes, E5M2 +inf and -inf in one
+                  element, zero weights on E5M2 infinities, and -0.0 rows
+                  in every format and mode
 sweep             every D from 16 to 256 in steps of 16 in sum, mean and
-                  weighted-sum mode, every format in every job, dense
+                  weighted-sum mode, all seven formats in every job, dense
                   feature 0 as a one-row sum bag, empty and poisoned bags
-random            80 jobs of random D, mode, features and bag lengths,
-                  weighted to small D
+random            80 jobs of random D, mode, features, formats and bag
+                  lengths, weighted to small D
 ================  ==========================================================
 
 The testbench fails unless it has seen each of the following:
@@ -336,6 +339,8 @@ The testbench fails unless it has seen each of the following:
 * a weighted-sum piece one cycle before or after the multiplier cycle of a
   mean chunk
 * poisoned bags, empty bags in every mode, and every granule in every format
+* chunks with rows and without poison of every format in every mode, whose
+  counts it prints per format
 
 =====================  ======================================================
 Checker                Assertions
