@@ -205,9 +205,7 @@ named passed on the design with FP8 tables.
        Both sides of that assertion take the beat count from the same row
        request, so it checks the issuer against the reorder buffer, not
        the row size function.
-     - passes, with the assertion run in ``test-rob``, the FP8 directed
-       cases on all three builds and ``make measure-gather``, not yet in
-       ``test-top`` or the other directed cases
+     - passes, with the assertion in every run of ``make coverage``
    * - The model gives a negative NaN. ml_dtypes widens E4M3 0xFF and E5M2
        0xFD, 0xFE and 0xFF to 0xFFC00000, and x86 gives the same negative
        NaN for inf - inf and 0 x inf, while the hardware gives the canonical

@@ -356,9 +356,9 @@ and has one bin for every error code set in the job's error bits.
    * - ``cg_pool_format_mode``, FP8 bins
      - pool
      - FP8 E4M3 and E5M2 with every pooling mode
-     - not yet measured. ``test-pool`` fails unless both FP8 formats reach
-       the unit in every mode, and ``fp8_specials`` and ``fp8_all_formats``
-       send them in every mode.
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``fp8_specials``,
+       ``fp8_all_formats`` and others). ``test-pool`` also fails unless both
+       FP8 formats reach the unit in every mode.
    * - ``cg_cmd_errors``
      - cmd
      - every error code in a job end
@@ -776,15 +776,12 @@ count of every row request with its model, and by ``fp8_4k_rows``.
 Measured coverage
 =================
 
-The figures below come from the test and coverage stages of ``.ci/run``
-(``make coverage-clean test COVERAGE=1`` and ``make coverage-report``), on
-100 run files: every unit test group, ``test-macros``, the ``test-top`` and
+The figures below come from ``make coverage``, which runs the same steps
+as the test and coverage stages of ``.ci/run`` (``make coverage-clean test
+COVERAGE=1`` and ``make coverage-report``), on 118 run files: every unit test group, ``test-macros``, the ``test-top`` and
 ``test-top-directed`` runs on all three builds and both measurements.
-Every one of the 75 cover points was hit. These figures were taken on
-release 1.0. The FP8 tables changed the RTL of the index fetch, the
-reorder buffer window, the command fetch, the package and the dequantizer,
-and added ``fsh_fp8_to_fp32`` and the FP8 bins of ``cg_pool_format_mode``.
-The figures have not been taken again since.
+Every one of the 83 cover points and covergroup bins was hit. These figures
+were taken with the FP8 tables.
 
 .. list-table::
    :header-rows: 1
@@ -797,22 +794,22 @@ The figures have not been taken again since.
      - 364 of 364 (100%)
      - 168 of 168 (100%)
    * - idx
-     - 690 of 690 (100%)
-     - 303 of 303 (100%)
+     - 670 of 670 (100%)
+     - 295 of 295 (100%)
    * - issue
      - 135 of 135 (100%)
      - 58 of 58 (100%)
    * - rob
-     - 470 of 470 (100%)
-     - 158 of 158 (100%)
+     - 468 of 468 (100%)
+     - 155 of 155 (100%)
    * - deq
-     - 41 of 41 (100%)
-     - 26 of 26 (100%)
+     - 42 of 42 (100%)
+     - 27 of 27 (100%)
    * - pool
      - 122 of 122 (100%)
      - 65 of 65 (100%)
    * - spad
-     - 145 of 145 (100%)
+     - 146 of 146 (100%)
      - 58 of 58 (100%)
    * - ia
      - 280 of 280 (100%)
@@ -824,14 +821,14 @@ The figures have not been taken again since.
      - 153 of 153 (100%)
      - 88 of 88 (100%)
    * - fp
-     - 123 of 123 (100%)
-     - 74 of 74 (100%)
-   * - prims
      - 143 of 143 (100%)
-     - 76 of 76 (100%)
+     - 90 of 90 (100%)
+   * - prims
+     - 154 of 154 (100%)
+     - 80 of 80 (100%)
    * - total
-     - 2,824 of 2,824 (100%)
-     - 1,237 of 1,237 (100%)
+     - 2,835 of 2,835 (100%)
+     - 1,247 of 1,247 (100%)
 
 The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
