@@ -43,13 +43,13 @@ Timing and sign-off
        of a single-port wrapper, which sets the worst path of ``fsh_spad`` after synthesis
        (342.5 ps of slack at the slow corner, ``make synth-fsh_spad``).
    * - Hold slack at the fast corner is thin where RAM macros sit
-     - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
-       ``idx_row`` at 20.4 ps, ``idx_list`` at 21.3 ps, ``idx_off`` at
-       22.3 ps, ``idx_walk`` at 25.0 ps, ``rob_win`` at 28.0 ps, and
-       ``flat`` and ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of
-       fast-corner hold, on inputs
-       of the RAM macros, because the detailed route takes back a few
-       picoseconds. A larger run can lose more.
+     - With the 20 ps repair margin, ``idx_row`` ends at 16.0 ps,
+       ``rob_win`` at 16.5 ps, ``rob_bagq`` at 18.5 ps, ``idx_list`` at
+       21.3 ps, ``idx_off`` at 22.3 ps, ``idx_walk`` at 25.0 ps, ``flat``
+       and ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of fast-corner
+       hold, on inputs of the RAM macros, because the detailed route takes
+       back a few picoseconds. The margin is not kept in ``idx_row`` and
+       ``rob_win``. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (21,910
