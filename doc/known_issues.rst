@@ -47,9 +47,11 @@ Timing and sign-off
        ``rob_win`` at 16.5 ps, ``rob_bagq`` at 18.5 ps, ``idx_list`` at
        21.3 ps, ``idx_off`` at 22.3 ps, ``idx_walk`` at 25.0 ps, ``flat``
        and ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of fast-corner
-       hold, on inputs of the RAM macros, because the detailed route takes
-       back a few picoseconds. The margin is not kept in ``idx_row`` and
-       ``rob_win``. A larger run can lose more.
+       hold, because the detailed route takes back a few picoseconds. The
+       margin is not kept in ``idx_row`` and ``rob_win``. In the runs before
+       the FP8 tables the worst hold endpoints were inputs of the RAM
+       macros. Those of the ``idx_row`` and ``rob_win`` runs with FP8 tables
+       were not read. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (21,910
