@@ -278,10 +278,10 @@ those runs (`make coverage-report`), so the tests run once. A clean run of
 `.ci/run` pinned to two cores with an empty HOME took 4,031 s (67 minutes),
 with 7,962 s of CPU time in the stages. The test stage took 3,932 s, formal
 2,975 s and mutants 4,018 s of wall time, side by side. That run was on earlier sources,
-before the dequantizer test was added. On the current sources a clean run on
-eight cores, shared with two detailed routes that kept the machine in swap,
-took 1,171 s (20 minutes) with 5,224 s of CPU time in the stages, and the
-script's own estimate for two cores is at least 43 minutes.
+before the dequantizer test was added. On the sources with the FP8 tables a
+clean run with an empty HOME on eight cores, shared with two layout runs,
+took 1,040 s (17 minutes) with 5,469 s of CPU time in the stages, and the
+script's own estimate for two cores is at least 45 minutes.
 
 | Target | What it does |
 |---|---|
