@@ -279,7 +279,7 @@ those runs (`make coverage-report`), so the tests run once. A clean run of
 with 7,962 s of CPU time in the stages. The test stage took 3,932 s, formal
 2,975 s and mutants 4,018 s of wall time, side by side. That run was on earlier sources,
 before the dequantizer test was added. On the sources with the FP8 tables a
-clean run with an empty HOME on eight cores, shared with two layout runs,
+clean run with an empty HOME on eight cores, shared with one layout run,
 took 1,040 s (17 minutes) with 5,469 s of CPU time in the stages, and the
 script's own estimate for two cores is at least 45 minutes.
 
