@@ -317,3 +317,23 @@ Performance and design weaknesses
        before a reset would complete the oldest burst of the next job. The
        specification therefore requires the AXI subsystem to be reset with
        the engine.
+
+Features not yet built
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Feature
+     - State
+   * - Pinned hot-row cache
+     - Later work of the requirements, not started.
+   * - Backward scatter-add of gradients with deduplication
+     - Later work of the requirements, not started.
+   * - Per-feature dimensions with projection
+     - Later work of the requirements, not started. Every table's D must
+       equal the job's D.
+   * - Multi-tenant queues with bandwidth shares
+     - Later work of the requirements, not started. The engine has one
+       descriptor ring.
