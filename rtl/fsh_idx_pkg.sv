@@ -25,8 +25,6 @@ package fsh_idx_pkg;
   localparam int PAGE_BEATS_W = 6;
 
   // Row stage
-  localparam int PITCH_UNITS_W = 7;
-  localparam int ROW_BYTES_W = 11;
   // Tokens lead their last rows by at most the row record queue, 256 records and a few more
   localparam int TOKEN_CREDIT_W = 10;
 

@@ -44,8 +44,8 @@ module fsh_idx_row
   localparam int OUT_DEPTH = 8;
   localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int PIPE_W = 3;
-  localparam int PRODUCT_W = ROWS_W + PITCH_UNITS_W;
-  localparam int SPAN_W = ROW_BYTES_W + 1;
+  localparam int PRODUCT_W = ROWS_W + ROW_PITCH_W;
+  localparam int SPAN_W = ROW_SIZE_W + 1;
 
   // Next record, with its table fields being read
   logic                         next_valid_q;
@@ -123,9 +123,9 @@ module fsh_idx_row
   logic                         index_out_of_range;
   logic                         row_poison;
   err_e                         row_err;
-  logic    [ PITCH_UNITS_W-1:0] pitch_units;
-  logic    [   ROW_BYTES_W-1:0] row_size;
-  logic    [   ROW_BYTES_W-1:0] payload_bytes;
+  logic    [   ROW_PITCH_W-1:0] pitch_units;
+  logic    [    ROW_SIZE_W-1:0] row_size;
+  logic    [    ROW_SIZE_W-1:0] payload_bytes;
   logic    [        SPAN_W-1:0] row_end;
   logic    [        SPAN_W-1:0] scale_offset;
   rowreq_t                      row_push;
@@ -289,7 +289,7 @@ module fsh_idx_row
   end
 
   // Pitch in 16-byte units
-  assign pitch_units = PITCH_UNITS_W'(row_pitch_units(row_fmt_q2, row_dim_q2));
+  assign pitch_units = row_pitch_units(row_fmt_q2, row_dim_q2);
 
   // Stage 3
   always_ff @(posedge clk) begin
@@ -317,8 +317,8 @@ module fsh_idx_row
   end
 
   // Row size and scale position
-  assign payload_bytes = ROW_BYTES_W'(row_payload_bytes(row_fmt_q4, row_dim_q4));
-  assign row_size = ROW_BYTES_W'(row_bytes(row_fmt_q4, row_dim_q4));
+  assign payload_bytes = row_payload_bytes(row_fmt_q4, row_dim_q4);
+  assign row_size = row_bytes(row_fmt_q4, row_dim_q4);
 
   assign row_end = SPAN_W'(row_addr_q4[BEAT_OFFSET_W-1:0]) + SPAN_W'(row_size) - SPAN_W'(1);
   assign scale_offset = SPAN_W'(row_addr_q4[BEAT_OFFSET_W-1:0]) + SPAN_W'(payload_bytes);
