@@ -195,7 +195,7 @@ recorded their figures.
 | `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 | earlier, proved unchanged |
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
 | `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | earlier, proved unchanged |
-| `idx_row` | `fsh_idx_row` | none | 11,115 | 2 | 2141.9 | 665.3 | 42.0 | 730.8 | 16.0 | 0 | 0 | 23 | current, with FP8 tables |
+| `idx_row` | `fsh_idx_row` | none | 11,115 | 2 | 2141.9 | 665.3 | 42.0 | 730.8 | 16.0 | 0 | 0 | 23 | earlier, with FP8 tables, proved unchanged |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,866 | 6 | 3583.9 | 348.1 | 53.2 | 715.9 | 16.5 | 0 | 0 | 31 | current, with FP8 tables |
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
