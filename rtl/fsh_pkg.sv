@@ -206,6 +206,7 @@ package fsh_pkg;
     logic                out_bf16;
     logic                dense_first;
     logic                dense_bf16;
+    logic                hot_lookup;
     logic                table_half;
     logic [ADDR_W-1:0]   dense_addr;
     logic [ADDR_W-1:0]   out_addr;
@@ -263,6 +264,9 @@ package fsh_pkg;
   // Row request, index fetch to issuer
   typedef struct packed {
     logic [ADDR_W-1:0]      addr;
+    fmt_e                   fmt;
+    logic [DIM_W-1:0]       dim;
+    logic                   hot_lookup;
     logic [ROW_BEATS_W-1:0] beats;
     logic                   poison;
     err_e                   err;
@@ -447,6 +451,109 @@ package fsh_pkg;
     logic [1:0]             reads;
     logic                   sb;
   } rob_rd_t;
+
+
+  // Pinned hot-row cache
+  localparam int DEFAULT_HOT_SETS = 256;
+  localparam int DEFAULT_HOT_WAYS = 4;
+  localparam int DEFAULT_HOT_BEATS = 1024;
+  localparam int HOT_BEATS_MAX = 1024;
+  localparam int HOT_BEAT_W = $clog2(HOT_BEATS_MAX);
+  localparam int HOT_BANKS = ROB_BANKS;
+  localparam int HOT_BANK_ADDR_W = HOT_BEAT_W - ROB_BANK_W;
+  localparam int HOT_CODEWORDS = AXI_DATA_W / 64;
+  localparam int HOT_SB_W = 64;
+  localparam int HOT_TAG_ADDR_W = ADDR_W - 4;
+  localparam int HOT_LIST_ENTRY_BYTES = 16;
+  localparam int HOT_COUNTER_W = 32;
+
+  // Descriptor kinds, any other value is rejected
+  localparam int KIND_W = 8;
+  localparam logic [KIND_W-1:0] KIND_GATHER = 8'd0;
+  localparam logic [KIND_W-1:0] KIND_PIN = 8'd1;
+  localparam logic [KIND_W-1:0] KIND_UNPIN = 8'd2;
+  localparam logic [KIND_W-1:0] KIND_UNPIN_ALL = 8'd3;
+
+  typedef enum logic [1:0] {
+    HOT_JOB_PIN       = 2'd0,
+    HOT_JOB_UNPIN     = 2'd1,
+    HOT_JOB_UNPIN_ALL = 2'd2
+  } hot_job_e;
+
+  // Completion entries hold one more error kind than the gather pipeline
+  // carries, because HOT_FULL only arises in pin jobs.
+  localparam int CQ_ERR_KINDS = ERR_KINDS + 1;
+  localparam int CQ_ERR_W = 4;
+  localparam logic [CQ_ERR_W-1:0] CQ_ERR_HOT_FULL = 4'd8;
+
+  // Tag entry, bit 0 is the row address bit 4
+  typedef struct packed {
+    logic                      parity;
+    logic [HOT_BEAT_W-1:0]     beat;
+    logic [DIM_W-1:0]          dim;
+    fmt_e                      fmt;
+    logic [HOT_TAG_ADDR_W-1:0] addr;
+  } hot_tag_t;
+
+  // Row request after the lookup
+  typedef struct packed {
+    rowreq_t               req;
+    logic                  hit;
+    logic [HOT_BEAT_W-1:0] beat;
+    logic [HOT_SB_W-1:0]   sb;
+  } hotreq_t;
+
+  // Pin or unpin job, command processor to fill engine
+  typedef struct packed {
+    hot_job_e            kind;
+    logic [SAMPLE_W-1:0] count;
+    logic [ADDR_W-1:0]   list_addr;
+  } hotjob_t;
+
+  // Pin or unpin job end, fill engine to command processor
+  typedef struct packed {
+    logic [CQ_ERR_KINDS-1:0] errs;
+    logic [CQ_ERR_W-1:0]     first_err;
+    logic [SAMPLE_W-1:0]     first_entry;
+    logic [SAMPLE_W:0]       failed;
+  } hotend_t;
+
+  // Error injection into the next data codeword, side-RAM codeword or tag entry
+  typedef enum logic [1:0] {
+    HOT_INJ_DATA = 2'd0,
+    HOT_INJ_SIDE = 2'd1,
+    HOT_INJ_TAG  = 2'd2
+  } hot_inj_e;
+
+  typedef struct packed {
+    logic [2:0] word;
+    hot_inj_e   target;
+    logic       two;
+    logic [6:0] bit1;
+    logic [6:0] bit0;
+  } hot_inject_t;
+
+  // Counters, in register order
+  typedef enum logic [2:0] {
+    HOT_CNT_LOOKUPS     = 3'd0,
+    HOT_CNT_HITS        = 3'd1,
+    HOT_CNT_ENTRIES     = 3'd2,
+    HOT_CNT_BEATS       = 3'd3,
+    HOT_CNT_CORRECTED   = 3'd4,
+    HOT_CNT_UNCORRECTED = 3'd5,
+    HOT_CNT_PARITY      = 3'd6
+  } hot_cnt_e;
+
+  localparam int HOT_COUNTERS = 7;
+
+  // Set of a row address: bits 47:4 folded by XOR, slice by slice from bit 4
+  function automatic logic [HOT_TAG_ADDR_W-1:0] hot_set_fold(logic [HOT_TAG_ADDR_W-1:0] addr,
+                                                               int set_w);
+    hot_set_fold = '0;
+    for (int bit_index = 0; bit_index < HOT_TAG_ADDR_W; bit_index++) begin
+      hot_set_fold[bit_index%set_w] ^= addr[bit_index];
+    end
+  endfunction
 
   // Helpers
   function automatic logic [ERR_KINDS-1:0] err_bit(err_e code);
