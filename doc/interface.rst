@@ -28,7 +28,7 @@ Build parameters
 ================
 
 The parameters are set when the block is built and can be read back from the
-``BUILD0`` and ``BUILD1`` registers.
+``BUILD0``, ``BUILD1`` and ``BUILD2`` registers.
 
 ==================  =======  ==============  =======================================
 Parameter           Default  Supported       Meaning
@@ -38,6 +38,10 @@ Parameter           Default  Supported       Meaning
 ``ARRAY_N``         16       2, 8, 16        interaction array is N by N
 ``D_MAX``           256      16 to 256       largest embedding dimension
 ``F_MAX``           64       6 to 64         largest feature count, dense included
+``HOT_SETS``        256      16 to 256       sets of the hot-row cache, a power of 2
+``HOT_WAYS``        4        2 to 4          ways of every set
+``HOT_BEATS``       1024     256 to 1024     64-byte beats of the cache's data store,
+                                             a multiple of 4
 ==================  =======  ==============  =======================================
 
 Ports
@@ -143,7 +147,9 @@ result of the job is undefined.
 
 After reset every register holds its reset value, the ring is empty
 (``RING_HEAD`` and ``RING_TAIL`` are zero), the completion queue is empty,
-no job is in flight, the ECC counters are zero and the cycle counter is zero.
+no job is in flight, the ECC and cache counters are zero, the cycle counter
+is zero and the hot-row cache is empty. A reset in the middle of a pin job
+leaves no row pinned.
 
 Registers
 =========
@@ -161,6 +167,8 @@ Offset  Name                  Access  Reset   Description
                                               [23:16] ``ARRAY_N``, [31:24] ``F_MAX``
 0x008   ``BUILD1``            RO      build   [15:0] ``D_MAX``, [23:16] completion queue depth
                                               (16), [31:24] jobs in flight (4)
+0x00C   ``BUILD2``            RO      build   [11:0] ``HOT_SETS``, [15:12] ``HOT_WAYS``,
+                                              [31:16] ``HOT_BEATS``
 0x010   ``CTRL``              RW      0       [0] ``ENABLE``, [1] ``STOP``, [2] ``IRQ_EN``
 0x014   ``STATUS``            mixed   0x1     [0] ``IDLE`` (RO), [1] ``PROTO_ERR`` (W1C),
                                               [2] ``DOORBELL_ERR`` (W1C), [3] ``CQ_FULL`` (RO),
@@ -172,7 +180,7 @@ Offset  Name                  Access  Reset   Description
 0x030   ``RING_HEAD``         RO      0       [15:0] index of the next descriptor to fetch
 0x040   ``CQ_COUNT``          RO      0       [4:0] entries in the completion queue
 0x044   ``CQ_TAG``            RO      0       job tag of the oldest entry
-0x048   ``CQ_INFO``           RO      0       [6:0] error bits, [10:8] first error code,
+0x048   ``CQ_INFO``           RO      0       [7:0] error bits, [11:8] first error code,
                                               [21:16] first error feature
 0x04C   ``CQ_ERR_SAMPLE``     RO      0       [15:0] first error sample
 0x050   ``CQ_POISONED``       RO      0       poisoned bags of the job
@@ -187,6 +195,19 @@ Offset  Name                  Access  Reset   Description
 0x078   ``ECC_UNCORRECTED``   RW      0       double-bit errors, a write clears
 0x080   ``CYCLE_LO``          RO      0       cycle counter bits 31:0, latches bits 63:32
 0x084   ``CYCLE_HI``          RO      0       bits 63:32 latched by the last ``CYCLE_LO`` read
+0x090   ``HOT_LOOKUPS``       RW      0       row requests looked up, a write clears
+0x094   ``HOT_HITS``          RW      0       lookups that hit, a write clears
+0x098   ``HOT_ENTRIES``       RO      0       valid cache entries
+0x09C   ``HOT_FILL``          RO      0       data-store beats used (the fill pointer)
+0x0A0   ``HOT_ECC_CORRECTED`` RW      0       cache codewords read with a corrected error,
+                                              a write clears
+0x0A4   ``HOT_ECC_UNCORR``    RW      0       cache codewords read with an uncorrectable
+                                              error, a write clears
+0x0A8   ``HOT_TAG_PARITY``    RW      0       lookups that found a valid way with a tag
+                                              parity error, a write clears
+0x0AC   ``HOT_INJECT``        RW      0       [6:0] first bit, [14:8] second bit, [16]
+                                              ``ARM``, [17] ``TWO``, [19:18] target,
+                                              [22:20] data codeword
 ======  ====================  ======  ======  ==================================================
 
 Descriptor ring
@@ -196,8 +217,9 @@ The ring holds ``RING_SIZE`` descriptors of 64 bytes at ``RING_BASE``.
 Software writes descriptors at the tail and then writes the new tail index to
 ``RING_TAIL``. The engine fetches the descriptor at ``RING_HEAD`` when all of
 the following hold: ``ENABLE`` is set, ``STOP`` is clear, ``RING_HEAD`` differs
-from ``RING_TAIL``, fewer than four jobs are in flight, and the completion
-queue entries plus the jobs in flight are fewer than 16. ``RING_HEAD`` then
+from ``RING_TAIL``, fewer than four jobs are in flight, no pin or unpin job
+is in flight, and the completion queue entries plus the jobs in flight are
+fewer than 16. ``RING_HEAD`` then
 advances by one and wraps from ``RING_SIZE`` minus one to zero. It can
 advance before the descriptor has been read, so you must leave a descriptor
 and its table array unchanged until the job's completion entry has been
@@ -229,7 +251,9 @@ while ``IRQ_EN`` is set and ``CQ_COUNT`` is not zero.
 
 A completion entry holds the job tag, one error bit for every error kind seen
 in the job (bit k for error code k + 1), the first error's code, sample and
-feature, the number of poisoned bags, and two cycle stamps.
+feature, the number of poisoned bags, and two cycle stamps. The entry of a
+pin or unpin job uses the same fields for its list entries, as described
+under Pinned hot-row cache.
 
 The cycle stamps are values of the cycle counter. The counter is zero in the
 first cycle out of reset, the cycle that begins at the second rising edge of
@@ -299,14 +323,22 @@ Offset  Size    Field               Meaning
 0x07    1       ``flags``           [1:0] mode (0 sum, 1 mean, 2 weighted sum),
                                     [2] INT64 indices and offsets,
                                     [3] BF16 output, [4] dense first,
-                                    [5] BF16 dense vectors, [7:6] zero
+                                    [5] BF16 dense vectors, [6] look rows up in
+                                    the hot-row cache, [7] zero
 0x08    2       ``dim``             D, 16 to ``D_MAX`` in steps of 16
-0x0A    6       reserved            ignored
+0x0A    1       ``kind``            0 gather, 1 pin, 2 unpin listed rows,
+                                    3 unpin all
+0x0B    5       reserved            ignored
 0x10    8       ``dense_addr``      dense matrix, B rows of D elements
 0x18    8       ``out_addr``        output rows
-0x20    8       ``table_addr``      table array of T entries
+0x20    8       ``table_addr``      table array of T entries, or the list of a
+                                    pin or unpin job
 0x28    24      reserved            ignored
 ======  ======  ==================  ============================================
+
+The fields above describe a gather job (kind 0). Pin and unpin jobs use only
+``tag``, ``batch``, ``kind`` and ``table_addr``, as described under Pinned
+hot-row cache, and ignore the other fields.
 
 Table entry
 -----------
@@ -355,11 +387,13 @@ Descriptor checks
 -----------------
 
 A job is rejected with ``DESC_ERR`` when its descriptor or table array read
-returns SLVERR or DECERR on any beat. It is rejected with ``DESC_INVALID``
-when any of the following holds: ``batch`` is zero, ``tables`` is zero or
-above ``F_MAX`` - 1, ``dim`` is not a multiple of 16 in the range 16 to
-``D_MAX``, the mode is 3, ``flags[7:6]`` is not zero, a base address in the
-descriptor is not 64-byte aligned or is at or above 2^48, a table ``format``
+returns SLVERR or DECERR on any beat. A descriptor whose ``kind`` is above 3
+is rejected with ``DESC_INVALID`` and completes as a rejected gather job. The
+checks of pin and unpin jobs are given under Pinned hot-row cache. A gather
+job is rejected with ``DESC_INVALID`` when any of the following holds:
+``batch`` is zero, ``tables`` is zero or above ``F_MAX`` - 1, ``dim`` is not
+a multiple of 16 in the range 16 to ``D_MAX``, the mode is 3, ``flags[7]`` is
+not zero, a base address in the descriptor is not 64-byte aligned or is at or above 2^48, a table ``format``
 is above 6, a table ``dim`` differs from the job's, or a table address is not
 64-byte aligned or at or above 2^48 (``weight_addr`` is checked in
 weighted-sum mode only). A rejected job reads no offsets, indices or rows and
@@ -427,6 +461,170 @@ vector's element k and the pairs follow. Pair (i, j), i < j, is element
 without. Bytes from the end of the elements to the end of the pitch are
 written as zero. Every byte of every output row is written exactly once, in
 bursts of at most 16 beats that do not cross a 4 KB boundary.
+
+Pinned hot-row cache
+====================
+
+The engine holds an on-chip copy of the rows that you pin, and a gather job
+that sets ``flags[6]`` reads every lookup of a pinned row from that copy
+instead of memory. The cache is managed by software alone. The engine never
+allocates an entry on a miss and never evicts one. You pin rows with pin
+jobs, release them with unpin jobs, and both kinds are posted to the same
+descriptor ring as gather jobs.
+
+Entries and data store
+----------------------
+
+The cache has ``HOT_SETS`` sets of ``HOT_WAYS`` ways. An entry holds the row
+address bits 47:4, the table format, the dimension D and the first data-store
+beat of its copy. The data store holds ``HOT_BEATS`` beats of 64 bytes. A
+pinned row is kept as the beats that hold it in memory, from the beat that
+holds its first byte, so the row keeps its byte offset within its first beat.
+A row of S bytes (the row size of its format under Rows, scale and bias
+included) at byte offset o of its beat takes ceil((o + S) / 64) beats and
+occupies that number rounded up to even, so every row starts at an even beat.
+
+The set of a row is computed from the 44 address bits A = ``addr[47:4]``.
+With s = log2(``HOT_SETS``), set bit k is the XOR of every bit A[i] with
+i mod s = k. For example, with 256 sets the set is the XOR of address bits
+11:4, 19:12, 27:20, 35:28, 43:36 and 47:44 (the last slice zero-extended).
+
+A row request hits when its job sets ``flags[6]`` and one valid entry of its
+set has the request's address bits 47:4, table format and D. Row requests of
+the dense vector, and row requests already poisoned (an index out of range,
+a bag with an offset or list read error), are never looked up. A lookup
+that hits reads the row from the cache and issues no row burst. A row
+request that misses is read from memory as described under Rows. The row
+bursts of a gather job are therefore exactly the bursts of its rows that
+miss, and a hit has the same result as a read of the row at the time it was
+pinned.
+
+A pinned row is a copy. When you change a pinned row in memory, gather jobs
+keep reading the copy taken by the pin job until the row is unpinned.
+
+Pin and unpin jobs
+------------------
+
+A descriptor with ``kind`` 1 (pin), 2 (unpin listed rows) or 3 (unpin all)
+is a pin or unpin job. A pin or unpin-list job reads a list of ``batch``
+entries of 16 bytes at ``table_addr``.
+
+======  ======  ==================  ============================================
+Offset  Size    Field               Meaning
+======  ======  ==================  ============================================
+0x00    8       ``addr``            row address, 16-byte aligned, below 2^48
+0x08    1       ``format``          table format, 0 to 6
+0x09    1       reserved            ignored
+0x0A    2       ``dim``             D of the row, 16 to ``D_MAX`` in steps of 16
+0x0C    4       reserved            ignored
+======  ======  ==================  ============================================
+
+A pin or unpin job is a barrier in the ring. Its descriptor is fetched like
+any other and may be fetched while earlier gather jobs still run. The job
+then waits until the completion entries of all earlier jobs are written, and
+no later descriptor is fetched until its own completion entry is written. A
+gather job therefore sees exactly the rows pinned by the jobs ahead of it in
+the ring, and the cache never changes while a gather job is in flight. The
+job counts as in flight from its descriptor fetch, and its start stamp is the
+cycle of its descriptor read as for every job.
+
+A pin or unpin-list job is rejected with ``DESC_INVALID`` when ``batch`` is
+zero or ``table_addr`` is not 64-byte aligned or is at or above 2^48. An
+unpin-all job is never rejected. A rejected pin or unpin job reads nothing
+and changes nothing.
+
+The list is read with control reads of at most 16 beats that do not cross a
+4 KB boundary. The entries are taken in list order, and each one sees the
+outcome of every entry before it. A pin job takes each entry as follows.
+
+1. An entry whose address is not 16-byte aligned or not below 2^48, whose
+   format is above 6, or whose ``dim`` is not a multiple of 16 in the range
+   16 to ``D_MAX`` fails with ``DESC_INVALID``.
+2. An entry whose set already holds a valid entry, or a way still being
+   filled, with the same address, format and D is a duplicate. It changes
+   nothing and counts as neither pinned nor failed.
+3. The entry takes the lowest way of its set that is neither valid nor being
+   filled, and needs room for its beats (the even count above) between the
+   fill pointer and ``HOT_BEATS``. With no such way or no such room it fails
+   with ``HOT_FULL``.
+4. Otherwise its first data beat is the fill pointer, the fill pointer
+   advances by its beats, and the row is read with control reads of at most
+   16 beats that do not cross a 4 KB boundary. Several rows can be in flight.
+5. Once every read of the row has returned its last beat, the entry becomes
+   valid. If any of its beats returned SLVERR or DECERR, the entry fails with
+   ``RD_ERR`` instead, and its way becomes free while its beats stay used.
+
+A list beat that returns SLVERR or DECERR fails every entry it holds with
+``RD_ERR``, and those entries are not pinned. The job completes when every
+entry has been taken and every row read has returned.
+
+An unpin-list job clears every valid entry whose address, format and D equal
+those of a list entry. A listed row that is not pinned is no error. Entries
+fail with ``DESC_INVALID`` and list beats with ``RD_ERR`` as in a pin job.
+The data-store beats of unpinned rows are not given back. An unpin-all job
+clears every entry and sets the fill pointer to zero, so it is the only way
+to reuse the data store, apart from a reset.
+
+The completion entry of a pin or unpin job counts its failed entries in
+``CQ_POISONED``, and sets an error bit for every code among them. Its first
+error is the failed entry with the lowest list position, whose code is the
+first error code and whose position (0 for the first entry) is the first
+error sample. The first error feature is 0. A rejected job reports as
+described under Descriptor checks. The end stamp of a pin or unpin job is no
+earlier than its last read response, or its start stamp when it reads
+nothing, and no later than the cycle its completion entry is written.
+
+ECC and tag parity
+------------------
+
+Every 64 bits of a data-store beat (bytes 8k to 8k + 7 form codeword k) carry
+8 check bits of the (72,64) SECDED code of the scratchpad. Beats that a row
+occupies past its last beat are written as encoded zeros. A hit checks only
+the codewords that hold the row's elements, each once. The scale and bias
+bytes of an INT8 or INT4 row, and bytes of other rows in a shared beat, are
+not checked. A single-bit error is corrected and counted in
+``HOT_ECC_CORRECTED``. A double-bit error is counted in ``HOT_ECC_UNCORR``
+and poisons the bag that reads the row with ``ECC_UE``, so its elements are
+NaN and the bag counts in ``CQ_POISONED``.
+
+The scale and bias of a pinned INT8 or INT4 row are kept as one codeword of
+the same code (scale in bits 31:0, bias in bits 63:32), read on every hit of
+the row. A single-bit error is corrected and counted. A double-bit error is
+counted and poisons the row request with ``ECC_UE``, and the row is not read
+from memory.
+
+Every entry carries an even parity bit. A valid way whose entry fails the
+parity check never hits, so its row is read from memory, and the lookup is
+counted once in ``HOT_TAG_PARITY``. Pin and unpin jobs compare entries
+without checking parity. The entry layout, for the injection below, is: bits
+43:0 the address bits 47:4, 46:44 the format, 50:47 D / 16 - 1, 60:51 the
+first data beat and 61 the parity bit, which makes the XOR of bits 61:0 zero.
+
+``HOT_INJECT`` flips bits to test these checks. A write that sets ``ARM``
+flips bit ``[6:0]``, and also bit ``[14:8]`` when ``TWO`` is set, of the next
+item written of the target ``[19:18]``.
+
+======  ================================================================
+Target  Item flipped
+======  ================================================================
+0       codeword ``[22:20]`` of the next data-store beat written from read
+        data of a pin job (beats written as encoded zeros are never flipped)
+1       the next scale and bias codeword written
+2       the next entry written by a pin job
+3       reserved, nothing is flipped and ``ARM`` stays set
+======  ================================================================
+
+Bit positions 0 to 63 of a codeword are data and 64 to 71 are check bits. A
+bit position beyond the item's width flips nothing. ``ARM`` clears when the
+flip has been applied. Note that two flipped bits of an entry pass the parity
+check, so the entry then holds a different row or first beat.
+
+Counters
+--------
+
+``HOT_LOOKUPS`` counts the row requests looked up and ``HOT_HITS`` those that
+hit. ``HOT_ENTRIES`` is the number of valid entries, and ``HOT_FILL`` the fill
+pointer. The counters that a write clears saturate at all ones.
 
 Numerics
 ========
@@ -498,12 +696,18 @@ Code    Name                Cause                                           Effe
 ======  ==================  ==============================================  ========================
 1       ``DESC_ERR``        descriptor or table array read failed           job rejected
 2       ``DESC_INVALID``    descriptor or table entry failed a check        job rejected
+                            pin or unpin list entry failed a check          entry not taken
 3       ``OFFSET_ERR``      offsets negative, too large or decreasing       bag NaN, no rows
 4       ``IDX_RANGE``       index out of range                              bag NaN
 5       ``RD_ERR``          SLVERR or DECERR on an offset, index, weight    bag NaN
                             or row read
+                            SLVERR or DECERR on a list or row read of a     entry not taken
+                            pin or unpin job
 6       ``ECC_UE``          double-bit error in the scratchpad              affected pairs NaN
+                            double-bit error in the hot-row cache           bag NaN
 7       ``WR_ERR``          write response other than OKAY                  data may be lost
+8       ``HOT_FULL``        pin entry found no free way or no room in the   entry not pinned
+                            cache's data store
 ======  ==================  ==============================================  ========================
 
 A poisoned bag counts once in ``CQ_POISONED`` however many causes it has,
@@ -563,7 +767,9 @@ completion entry written and ``CQ_POP``             the count is unchanged, and 
                                                     from the following cycle
 sticky status event and its write-one-to-clear      the event wins and the bit stays set
 ``ECC_INJECT`` write and the flip being applied     the write wins, so a new ``ARM`` is kept
+``HOT_INJECT`` write and the flip being applied     the write wins, so a new ``ARM`` is kept
 ECC counter increment and its clearing write        the clear wins
+cache counter increment and its clearing write      the clear wins
 control reads and row bursts on port 0              they alternate when both wait, and which goes
                                                     first after reset is free
 ==================================================  ==================================================
@@ -571,7 +777,9 @@ control reads and row bursts on port 0              they alternate when both wai
 Ordering
 ========
 
-Jobs complete in ring order. Within a job, output rows may be written in any
+Jobs complete in ring order. A pin or unpin job is a barrier, so it starts
+after every earlier job has completed and every later job starts after it
+has completed. Within a job, output rows may be written in any
 order, but every byte is written once. The completion entry of a job is
 written only after the write responses of all its bursts and all bursts of
 earlier jobs. Control reads and row reads can be outstanding at the same time
