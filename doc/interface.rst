@@ -552,7 +552,10 @@ outcome of every entry before it. A pin job takes each entry as follows.
    16 beats that do not cross a 4 KB boundary. Several rows can be in flight.
 5. Once every read of the row has returned its last beat, the entry becomes
    valid. If any of its beats returned SLVERR or DECERR, the entry fails with
-   ``RD_ERR`` instead, and its way becomes free while its beats stay used.
+   ``RD_ERR`` instead. Its beats stay used, and its way stays taken until the
+   job completes and is free from then on. A later entry of the same job with
+   the same address, format and D is therefore a duplicate, and the outcome
+   of every entry does not depend on when the memory answers.
 
 A list beat that returns SLVERR or DECERR fails every entry it holds with
 ``RD_ERR``, and those entries are not pinned. The job completes when every
@@ -617,7 +620,10 @@ Target  Item flipped
 Bit positions 0 to 63 of a codeword are data and 64 to 71 are check bits. A
 bit position beyond the item's width flips nothing. ``ARM`` clears when the
 flip has been applied. Note that two flipped bits of an entry pass the parity
-check, so the entry then holds a different row or first beat.
+check, so the entry then holds a different row or first beat. A pin job with
+several rows in flight writes their beats in the order the memory returns
+them, so aim a data flip with a list of one row read in one burst, where it
+lands in the row's first beat.
 
 Counters
 --------
