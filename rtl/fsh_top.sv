@@ -7,7 +7,10 @@ module fsh_top
     parameter int IDS_PER_PORT = DEFAULT_IDS_PER_PORT,
     parameter int ARRAY_N      = DEFAULT_ARRAY_N,
     parameter int D_MAX        = DEFAULT_D_MAX,
-    parameter int F_MAX        = DEFAULT_F_MAX
+    parameter int F_MAX        = DEFAULT_F_MAX,
+    parameter int HOT_SETS     = DEFAULT_HOT_SETS,
+    parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -72,119 +75,142 @@ module fsh_top
   localparam int SPAD_CHUNK_W = (SPAD_CHUNKS > 1) ? $clog2(SPAD_CHUNKS) : 1;
   localparam int SPAD_DATA_W = POOL_LANES * 16;
 
-  logic                                       rst_n_sync;
+  logic                                                rst_n_sync;
 
   // Control reads
-  logic                                       cmd_issue_creq_valid;
-  logic                                       issue_cmd_creq_ready;
-  creq_t                                      cmd_issue_creq;
-  logic       [   CTRL_REQS-2:0]              idx_issue_creq_valid;
-  logic       [   CTRL_REQS-2:0]              issue_idx_creq_ready;
-  creq_t                                      idx_issue_creq           [CTRL_REQS-1];
-  logic                                       issue_cmd_ar_valid;
-  logic       [  CTRL_TAG_W-1:0]              issue_cmd_ar_tag;
-  logic                                       rob_ctl_resp_valid;
-  cresp_t                                     rob_ctl_resp;
+  logic                                                cmd_issue_creq_valid;
+  logic                                                issue_cmd_creq_ready;
+  creq_t                                               cmd_issue_creq;
+  logic        [   CTRL_REQS-2:0]                      idx_issue_creq_valid;
+  logic        [   CTRL_REQS-2:0]                      issue_idx_creq_ready;
+  creq_t                                               idx_issue_creq           [CTRL_REQS-1];
+  logic                                                issue_cmd_ar_valid;
+  logic        [  CTRL_TAG_W-1:0]                      issue_cmd_ar_tag;
+  logic                                                rob_ctl_resp_valid;
+  cresp_t                                              rob_ctl_resp;
 
   // Jobs and tables
-  logic                                       cmd_idx_job_valid;
-  logic                                       idx_cmd_job_ready;
-  job_t                                       cmd_idx_job;
-  logic                                       cmd_idx_table_we;
-  logic                                       cmd_idx_table_half;
-  logic       [     TABLE_W-1:0]              cmd_idx_table_index;
-  table_t                                     cmd_idx_table;
-  logic       [             1:0]              idx_cmd_half_free;
-  logic                                       cmd_ow_job_valid;
-  logic                                       ow_cmd_job_ready;
-  job_t                                       cmd_ow_job;
-  logic                                       ow_cmd_end_valid;
-  jend_t                                      ow_cmd_end;
-  logic       [     STAMP_W-1:0]              cmd_ow_cycle;
+  logic                                                cmd_idx_job_valid;
+  logic                                                idx_cmd_job_ready;
+  job_t                                                cmd_idx_job;
+  logic                                                cmd_idx_table_we;
+  logic                                                cmd_idx_table_half;
+  logic        [     TABLE_W-1:0]                      cmd_idx_table_index;
+  table_t                                              cmd_idx_table;
+  logic        [             1:0]                      idx_cmd_half_free;
+  logic                                                cmd_ow_job_valid;
+  logic                                                ow_cmd_job_ready;
+  job_t                                                cmd_ow_job;
+  logic                                                ow_cmd_end_valid;
+  jend_t                                               ow_cmd_end;
+  logic        [     STAMP_W-1:0]                      cmd_ow_cycle;
 
   // Rows and bags
-  logic                                       idx_issue_row_valid;
-  logic                                       issue_idx_row_ready;
-  rowreq_t                                    idx_issue_row;
-  logic                                       idx_rob_bag_valid;
-  logic                                       rob_idx_bag_ready;
-  bag_t                                       idx_rob_bag;
+  logic                                                idx_hot_row_valid;
+  logic                                                hot_idx_row_ready;
+  rowreq_t                                             idx_hot_row;
+  logic                                                hot_issue_row_valid;
+  logic                                                issue_hot_row_ready;
+  hotreq_t                                             hot_issue_row;
+  logic                                                idx_rob_bag_valid;
+  logic                                                rob_idx_bag_ready;
+  bag_t                                                idx_rob_bag;
 
   // Issuer and reorder buffer bookkeeping
-  logic                                       issue_rob_alloc_valid;
-  rob_alloc_t                                 issue_rob_alloc;
-  logic       [NUM_RD_PORTS-1:0]              issue_rob_burst_valid;
-  rob_burst_t [NUM_RD_PORTS-1:0]              issue_rob_burst;
-  logic                                       rob_issue_free_valid;
-  rob_free_t                                  rob_issue_free;
-  logic       [NUM_RD_PORTS-1:0]              rob_issue_id_free_valid;
-  logic       [NUM_RD_PORTS-1:0][RD_ID_W-1:0] rob_issue_id_free_id;
+  logic                                                issue_rob_alloc_valid;
+  rob_alloc_t                                          issue_rob_alloc;
+  logic        [NUM_RD_PORTS-1:0]                      issue_rob_burst_valid;
+  rob_burst_t  [NUM_RD_PORTS-1:0]                      issue_rob_burst;
+  logic                                                rob_issue_free_valid;
+  rob_free_t                                           rob_issue_free;
+  logic        [NUM_RD_PORTS-1:0]                      rob_issue_id_free_valid;
+  logic        [NUM_RD_PORTS-1:0][        RD_ID_W-1:0] rob_issue_id_free_id;
 
   // Release pipeline
-  logic                                       rob_deq_valid;
-  rel_t                                       rob_deq_piece;
-  logic                                       pool_pipe_en;
-  logic                                       deq_pool_valid;
-  dpiece_t                                    deq_pool_piece;
-  logic                                       pool_spad_valid;
-  logic                                       spad_pool_ready;
-  pvec_t                                      pool_spad_vec;
-  logic       [    SERIAL_W-1:0]              spad_rob_granted;
-  logic       [    SERIAL_W-1:0]              spad_rob_written;
+  logic                                                rob_deq_valid;
+  rel_t                                                rob_deq_piece;
+  logic                                                pool_pipe_en;
+  logic                                                deq_pool_valid;
+  dpiece_t                                             deq_pool_piece;
+  logic                                                pool_spad_valid;
+  logic                                                spad_pool_ready;
+  pvec_t                                               pool_spad_vec;
+  logic        [    SERIAL_W-1:0]                      spad_rob_granted;
+  logic        [    SERIAL_W-1:0]                      spad_rob_written;
 
   // Scratchpad and interaction
-  logic                                       spad_ia_start_valid;
-  sample_t                                    spad_ia_start;
-  logic                                       ia_spad_start_ready;
-  logic                                       flat_spad_slot_free;
-  logic                                       ia_spad_rd_valid;
-  logic                                       ia_spad_rd_slot;
-  logic       [      FEAT_W-1:0]              ia_spad_rd_feature;
-  logic       [SPAD_CHUNK_W-1:0]              ia_spad_rd_chunk;
-  logic       [     ARRAY_N-1:0]              ia_spad_rd_mask;
-  logic                                       spad_ia_rd_valid;
-  logic       [ SPAD_DATA_W-1:0]              spad_ia_rd_data;
-  logic       [     ARRAY_N-1:0]              spad_ia_rd_ue;
-  logic                                       ia_spad_release;
-  logic                                       ia_spad_release_slot;
+  logic                                                spad_ia_start_valid;
+  sample_t                                             spad_ia_start;
+  logic                                                ia_spad_start_ready;
+  logic                                                flat_spad_slot_free;
+  logic                                                ia_spad_rd_valid;
+  logic                                                ia_spad_rd_slot;
+  logic        [      FEAT_W-1:0]                      ia_spad_rd_feature;
+  logic        [SPAD_CHUNK_W-1:0]                      ia_spad_rd_chunk;
+  logic        [     ARRAY_N-1:0]                      ia_spad_rd_mask;
+  logic                                                spad_ia_rd_valid;
+  logic        [ SPAD_DATA_W-1:0]                      spad_ia_rd_data;
+  logic        [     ARRAY_N-1:0]                      spad_ia_rd_ue;
+  logic                                                ia_spad_release;
+  logic                                                ia_spad_release_slot;
 
   // Interaction to flatten
-  logic                                       ia_flat_start_valid;
-  sample_t                                    ia_flat_start;
-  logic                                       ia_flat_row_valid;
-  logic       [      FEAT_W-1:0]              ia_flat_row_feature;
-  logic       [      FEAT_W-1:0]              ia_flat_row_col;
-  logic       [     ARRAY_N-1:0]              ia_flat_row_mask;
-  logic       [  ARRAY_N*32-1:0]              ia_flat_row_data;
-  logic                                       ia_flat_dense_valid;
-  logic       [             7:0]              ia_flat_dense_index;
-  logic       [            15:0]              ia_flat_dense_data;
-  logic                                       ia_flat_done_valid;
-  sstat_t                                     ia_flat_done;
+  logic                                                ia_flat_start_valid;
+  sample_t                                             ia_flat_start;
+  logic                                                ia_flat_row_valid;
+  logic        [      FEAT_W-1:0]                      ia_flat_row_feature;
+  logic        [      FEAT_W-1:0]                      ia_flat_row_col;
+  logic        [     ARRAY_N-1:0]                      ia_flat_row_mask;
+  logic        [  ARRAY_N*32-1:0]                      ia_flat_row_data;
+  logic                                                ia_flat_dense_valid;
+  logic        [             7:0]                      ia_flat_dense_index;
+  logic        [            15:0]                      ia_flat_dense_data;
+  logic                                                ia_flat_done_valid;
+  sstat_t                                              ia_flat_done;
 
   // Flatten to output writer
-  logic                                       flat_ow_sample_valid;
-  logic                                       ow_flat_sample_ready;
-  osample_t                                   flat_ow_sample;
-  logic                                       ow_flat_rd_valid;
-  logic                                       ow_flat_rd_slot;
-  logic       [  OUT_BEAT_W-1:0]              ow_flat_rd_beat;
-  logic                                       flat_ow_rd_valid;
-  logic       [  AXI_DATA_W-1:0]              flat_ow_rd_data;
-  logic                                       ow_flat_free_valid;
-  logic                                       ow_flat_free_slot;
+  logic                                                flat_ow_sample_valid;
+  logic                                                ow_flat_sample_ready;
+  osample_t                                            flat_ow_sample;
+  logic                                                ow_flat_rd_valid;
+  logic                                                ow_flat_rd_slot;
+  logic        [  OUT_BEAT_W-1:0]                      ow_flat_rd_beat;
+  logic                                                flat_ow_rd_valid;
+  logic        [  AXI_DATA_W-1:0]                      flat_ow_rd_data;
+  logic                                                ow_flat_free_valid;
+  logic                                                ow_flat_free_slot;
 
   // Status and ECC
-  logic                                       rob_cmd_stray;
-  logic                                       ow_cmd_stray;
-  logic                                       cmd_spad_inject_arm;
-  logic                                       cmd_spad_inject_two;
-  logic       [             6:0]              cmd_spad_inject_bit0;
-  logic       [             6:0]              cmd_spad_inject_bit1;
-  logic                                       spad_cmd_inject_done;
-  logic       [            31:0]              spad_cmd_ecc_corrected;
-  logic       [            31:0]              spad_cmd_ecc_uncorrected;
-  logic       [             1:0]              cmd_spad_ecc_clear;
+  logic                                                rob_cmd_stray;
+  logic                                                ow_cmd_stray;
+  logic                                                cmd_spad_inject_arm;
+  logic                                                cmd_spad_inject_two;
+  logic        [             6:0]                      cmd_spad_inject_bit0;
+  logic        [             6:0]                      cmd_spad_inject_bit1;
+  logic                                                spad_cmd_inject_done;
+  logic        [            31:0]                      spad_cmd_ecc_corrected;
+  logic        [            31:0]                      spad_cmd_ecc_uncorrected;
+  logic        [             1:0]                      cmd_spad_ecc_clear;
+
+  // Hot-row cache
+  logic                                                cmd_hot_job_valid;
+  logic                                                hot_cmd_job_ready;
+  hotjob_t                                             cmd_hot_job;
+  logic                                                hot_cmd_end_valid;
+  hotend_t                                             hot_cmd_end;
+  logic                                                hot_cmd_creq_valid;
+  logic                                                cmd_hot_creq_ready;
+  creq_t                                               hot_cmd_creq;
+  logic        [   HOT_BANKS-1:0]                      rob_hot_rd_en;
+  logic        [   HOT_BANKS-1:0][HOT_BANK_ADDR_W-1:0] rob_hot_rd_addr;
+  logic        [   HOT_BANKS-1:0][  HOT_CODEWORDS-1:0] rob_hot_rd_check;
+  logic        [   HOT_BANKS-1:0][     AXI_DATA_W-1:0] hot_rob_rd_data;
+  logic        [   HOT_BANKS-1:0]                      hot_rob_rd_ue;
+  logic        [HOT_COUNTERS-1:0][  HOT_COUNTER_W-1:0] hot_cmd_count;
+  logic        [HOT_COUNTERS-1:0]                      cmd_hot_count_clear;
+  logic                                                cmd_hot_inject_arm;
+  hot_inject_t                                         cmd_hot_inject;
+  logic                                                hot_cmd_inject_done;
 
   // Reset synchronizer
   fsh_rst_sync u_rst_sync (
@@ -199,7 +225,10 @@ module fsh_top
       .IDS_PER_PORT(IDS_PER_PORT),
       .ARRAY_N     (ARRAY_N),
       .D_MAX       (D_MAX),
-      .F_MAX       (F_MAX)
+      .F_MAX       (F_MAX),
+      .HOT_SETS    (HOT_SETS),
+      .HOT_WAYS    (HOT_WAYS),
+      .HOT_BEATS   (HOT_BEATS)
   ) u_cmd (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
@@ -252,6 +281,19 @@ module fsh_top
       .spad_cmd_ecc_corrected  (spad_cmd_ecc_corrected),
       .spad_cmd_ecc_uncorrected(spad_cmd_ecc_uncorrected),
       .cmd_spad_ecc_clear      (cmd_spad_ecc_clear),
+      .cmd_hot_job_valid       (cmd_hot_job_valid),
+      .hot_cmd_job_ready       (hot_cmd_job_ready),
+      .cmd_hot_job             (cmd_hot_job),
+      .hot_cmd_end_valid       (hot_cmd_end_valid),
+      .hot_cmd_end             (hot_cmd_end),
+      .hot_cmd_creq_valid      (hot_cmd_creq_valid),
+      .cmd_hot_creq_ready      (cmd_hot_creq_ready),
+      .hot_cmd_creq            (hot_cmd_creq),
+      .hot_cmd_count           (hot_cmd_count),
+      .cmd_hot_count_clear     (cmd_hot_count_clear),
+      .cmd_hot_inject_arm      (cmd_hot_inject_arm),
+      .cmd_hot_inject          (cmd_hot_inject),
+      .hot_cmd_inject_done     (hot_cmd_inject_done),
       .rob_cmd_stray           (rob_cmd_stray),
       .ow_cmd_stray            (ow_cmd_stray)
   );
@@ -276,12 +318,49 @@ module fsh_top
       .idx_issue_creq      (idx_issue_creq),
       .rob_ctl_resp_valid  (rob_ctl_resp_valid),
       .rob_ctl_resp        (rob_ctl_resp),
-      .idx_issue_row_valid (idx_issue_row_valid),
-      .issue_idx_row_ready (issue_idx_row_ready),
-      .idx_issue_row       (idx_issue_row),
+      .idx_issue_row_valid (idx_hot_row_valid),
+      .issue_idx_row_ready (hot_idx_row_ready),
+      .idx_issue_row       (idx_hot_row),
       .idx_rob_bag_valid   (idx_rob_bag_valid),
       .rob_idx_bag_ready   (rob_idx_bag_ready),
       .idx_rob_bag         (idx_rob_bag)
+  );
+
+  // Hot-row cache
+  fsh_hot #(
+      .HOT_SETS (HOT_SETS),
+      .HOT_WAYS (HOT_WAYS),
+      .HOT_BEATS(HOT_BEATS),
+      .D_MAX    (D_MAX)
+  ) u_hot (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .idx_hot_row_valid  (idx_hot_row_valid),
+      .hot_idx_row_ready  (hot_idx_row_ready),
+      .idx_hot_row        (idx_hot_row),
+      .hot_issue_row_valid(hot_issue_row_valid),
+      .issue_hot_row_ready(issue_hot_row_ready),
+      .hot_issue_row      (hot_issue_row),
+      .rob_hot_rd_en      (rob_hot_rd_en),
+      .rob_hot_rd_addr    (rob_hot_rd_addr),
+      .rob_hot_rd_check   (rob_hot_rd_check),
+      .hot_rob_rd_data    (hot_rob_rd_data),
+      .hot_rob_rd_ue      (hot_rob_rd_ue),
+      .cmd_hot_job_valid  (cmd_hot_job_valid),
+      .hot_cmd_job_ready  (hot_cmd_job_ready),
+      .cmd_hot_job        (cmd_hot_job),
+      .hot_cmd_end_valid  (hot_cmd_end_valid),
+      .hot_cmd_end        (hot_cmd_end),
+      .hot_cmd_creq_valid (hot_cmd_creq_valid),
+      .cmd_hot_creq_ready (cmd_hot_creq_ready),
+      .hot_cmd_creq       (hot_cmd_creq),
+      .rob_ctl_resp_valid (rob_ctl_resp_valid),
+      .rob_ctl_resp       (rob_ctl_resp),
+      .hot_cmd_count      (hot_cmd_count),
+      .cmd_hot_count_clear(cmd_hot_count_clear),
+      .cmd_hot_inject_arm (cmd_hot_inject_arm),
+      .cmd_hot_inject     (cmd_hot_inject),
+      .hot_cmd_inject_done(hot_cmd_inject_done)
   );
 
   // Row request issuer
@@ -291,9 +370,9 @@ module fsh_top
   ) u_issue (
       .clk                    (clk),
       .rst_n                  (rst_n_sync),
-      .idx_issue_row_valid    (idx_issue_row_valid),
-      .issue_idx_row_ready    (issue_idx_row_ready),
-      .idx_issue_row          (idx_issue_row),
+      .hot_issue_row_valid    (hot_issue_row_valid),
+      .issue_hot_row_ready    (issue_hot_row_ready),
+      .hot_issue_row          (hot_issue_row),
       .cmd_issue_creq_valid   (cmd_issue_creq_valid),
       .issue_cmd_creq_ready   (issue_cmd_creq_ready),
       .cmd_issue_creq         (cmd_issue_creq),
@@ -343,6 +422,11 @@ module fsh_top
       .spad_rob_granted       (spad_rob_granted),
       .spad_rob_written       (spad_rob_written),
       .rob_cmd_stray          (rob_cmd_stray),
+      .rob_hot_rd_en          (rob_hot_rd_en),
+      .rob_hot_rd_addr        (rob_hot_rd_addr),
+      .rob_hot_rd_check       (rob_hot_rd_check),
+      .hot_rob_rd_data        (hot_rob_rd_data),
+      .hot_rob_rd_ue          (hot_rob_rd_ue),
       .issue_rob_alloc_valid  (issue_rob_alloc_valid),
       .issue_rob_alloc        (issue_rob_alloc),
       .issue_rob_burst_valid  (issue_rob_burst_valid),
