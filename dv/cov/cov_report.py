@@ -14,6 +14,7 @@ UNITS = [
     ("idx", r"fsh_idx.*"),
     ("issue", r"fsh_issue"),
     ("rob", r"fsh_rob.*"),
+    ("hot", r"fsh_hot.*"),
     ("deq", r"fsh_deq"),
     ("pool", r"fsh_pool"),
     ("spad", r"fsh_spad"),
