@@ -101,6 +101,31 @@ marked ``poison`` (index out of range, failed index or weight read) issues no
 read but still takes a row-table entry. The bag token is sent no later than
 the bag's last row request. The reciprocal ``r`` is in the bag token.
 
+Hot-row cache
+=============
+
+The hot-row cache (``fsh_hot``) sits on the row-request stream between the
+index fetch and the issuer, and turns every ``rowreq_t`` into a
+``hotreq_t``. A request of a job that sets ``flags[6]`` is looked up in a
+set-associative tag store. A hit carries the first data-store beat of the
+pinned copy and, for INT8 and INT4, the corrected scale and bias. The
+issuer sends no burst for a hit, and the reorder buffer reads the row's
+beats from the cache's data store through its own read port
+(``rob_hot_rd_*``), with the same one-cycle latency and held data as its
+line stores. Misses, dense-vector requests and poisoned requests pass
+through unchanged.
+
+The lookup takes one request a cycle in four stages and hands it to the
+issuer through a six-entry FIFO. Its ready is a credit count, so the index
+fetch sees a registered ready that does not depend on the tag RAMs.
+
+Pin and unpin jobs are run by the cache's fill engine, which the command
+processor starts only when no other job is in flight and which reads its
+lists and rows through the command processor's control requester. Because
+gather and pin activity never overlap, the tag, side and data RAMs are
+single-port RAMs shared by the fill engine and the gather path, and the
+fill engine owns the tag store's read port while its job runs.
+
 Reorder buffer
 ==============
 

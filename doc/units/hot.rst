@@ -1,0 +1,301 @@
+====================
+Pinned hot-row cache
+====================
+
+The hot-row cache (``fsh_hot``) sits between the index fetch and the issuer.
+It looks up every row request of a gather job that sets ``flags[6]`` and
+marks the request as a hit when the row is pinned, so the issuer sends no
+burst for it and the reorder buffer reads the row from the cache's data
+store instead of its own line store. Pin and unpin jobs fill and clear the
+cache through the command processor.
+
+The unit is four modules:
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+``fsh_hot_lookup``     lookup pipeline, output FIFO and its credits
+``fsh_hot_tags``       tag and side RAMs, valid and busy flops, entry count
+``fsh_hot_data``       data-store banks with their SECDED encoders and decoders
+``fsh_hot_fill``       fill engine, which runs pin, unpin and unpin-all jobs
+``fsh_hot``            the four above, the tag-store read multiplexer, the
+                       counters and the injection routing
+=====================  ==========================================================
+
+Pin and gather activity never overlap, because the command processor treats
+every pin or unpin job as a barrier. The tag, side and data RAMs are
+therefore single-port RAMs (``fsh_ram_sp``) that either the fill engine or
+the gather path uses at any one time. While the fill engine's ``active``
+output is high, it owns the tag store's read port. Otherwise the lookup
+owns it.
+
+Sizes
+=====
+
+=========  ==============  ==============  ===============  ========================
+Build      ``HOT_SETS``    ``HOT_WAYS``    ``HOT_BEATS``    Data bank depth
+=========  ==============  ==============  ===============  ========================
+default    256             4               1024             256
+small      128             4               512              128
+mid        64              2               256              64
+=========  ==============  ==============  ===============  ========================
+
+``HOT_SETS``, ``HOT_WAYS`` and ``HOT_BEATS`` must be powers of two, with at
+least two sets, two ways and eight beats, and ``HOT_BEATS`` at most
+``HOT_BEATS_MAX`` (1024). The beat fields of the ports and of the tag entry
+are always ``HOT_BEAT_W`` (10) bits wide, and a smaller build ignores the
+upper address bits of its banks.
+
+Lookup
+======
+
+The lookup takes one row request a cycle and has no stall of its own. Every
+request, looked up or not, passes the same four stages, so requests leave in
+the order they arrive.
+
+=====  ===================================================================
+Cycle  Step
+=====  ===================================================================
+0      request accepted, set folded from address bits 47:4, registered
+1      tag RAM of every way read, and for INT8 and INT4 the side RAM
+2      every way compared, lowest matching way selected, registered
+3      side codeword decoded, request written into the output FIFO
+4      earliest cycle of ``hot_issue_row_valid``
+=====  ===================================================================
+
+A way matches when it is valid, its entry passes the parity check and it
+holds the request's address bits 47:4, format and D. Pin jobs keep entries
+unique, so at most one way matches. The lookup still selects the lowest
+matching way and the checker asserts that there is only one.
+
+Requests with ``hot_lookup`` clear or ``poison`` set are not looked up. They
+read no RAM, are not counted, and leave unchanged with ``hit`` clear.
+
+The output fields are set as follows:
+
+=================================  ==========================================
+Outcome                            Output
+=================================  ==========================================
+hit, any format but INT8 and INT4  ``hit`` set, ``beat`` = entry's first beat,
+                                   ``sb`` = 0
+hit, INT8 or INT4                  as above, ``sb`` = corrected scale (31:0) and
+                                   bias (63:32)
+hit with a side double-bit error   ``hit`` clear, ``poison`` set, ``err`` =
+                                   ``ERR_ECC_UE``, ``beat`` and ``sb`` zero
+miss or not looked up              request unchanged, ``hit``, ``beat`` and
+                                   ``sb`` zero
+=================================  ==========================================
+
+Output FIFO and credits
+-----------------------
+
+The output FIFO holds six requests. ``hot_idx_row_ready`` is a register
+that is high while fewer than six requests are in flight, counted from
+acceptance to the FIFO pop, so it depends on no RAM and no compare. A
+request holds its credit for four cycles when the issuer takes it at once,
+so five credits sustain one request a cycle. The sixth lets the FIFO absorb
+a single low cycle of ``issue_hot_row_ready`` without a gap at the input.
+The ready is low in reset and rises one cycle after it.
+
+Tag store
+=========
+
+Every way has one tag RAM of ``HOT_SETS`` entries of ``hot_tag_t`` (62
+bits) and one side RAM of ``HOT_SETS`` codewords of 72 bits. Valid and busy
+are flops, one pair per set and way.
+
+A tag write takes ``tag_wr_tag`` with its parity field replaced, so that the
+XOR of bits 61:0 of the stored entry is zero. The read reports
+``rd_parity_ok`` for every way from the stored entry. A side write stores
+the 64 data bits and their 8 check bits of the (72,64) SECDED code of the
+scratchpad, data in bits 63:0 and check bits in 71:64.
+
+A read returns the entries, side codewords, valid and busy bits of one set
+in the cycle after ``rd_en`` and holds them until the next ``rd_en``. The
+valid and busy bits are the flop values in the ``rd_en`` cycle, so an update
+made in that cycle is not seen. The side RAMs are read only with
+``rd_side_en``.
+
+Valid and busy updates apply as follows, and several may come in one cycle:
+
+==================  ===============================================================
+Input               Effect
+==================  ===============================================================
+``alloc_en``        busy set
+``done_en``         with ``done_ok``, busy cleared and valid set, without it no change
+``unpin_en``        valid cleared for every way marked in ``unpin_ways``
+``free_failed``     every busy bit cleared
+``clear_all``       every valid and busy bit cleared, entry count zero
+==================  ===============================================================
+
+``clear_all`` overrides every other update of its cycle. An allocation in
+the same cycle as ``free_failed`` keeps its busy bit, and an unpin wins
+over a completion of the same way. The entry count (``entries``) is kept
+incrementally and counts only bits that change, so it always equals the
+number of valid bits.
+
+Data store
+==========
+
+The data store holds ``HOT_BEATS`` beats in four ``fsh_ram_sp`` banks, bank
+b holding the beats with beat mod 4 equal to b at address beat / 4. A beat
+is eight codewords of 72 bits, codeword k holding bytes 8k to 8k + 7 of the
+beat and its check bits.
+
+Writes
+------
+
+A beat write is encoded and registered in the cycle it arrives and is
+written into its bank in the next cycle. The extra cycle is needed because a
+mapped bank takes its pins at the falling edge, and eight encoders behind
+the fill engine's write port would not settle in half a period. The data
+store therefore needs one idle cycle after the last write before a read.
+The fill engine's job end and the command processor's barrier leave many
+more.
+
+Reads
+-----
+
+A read of bank b in cycle c returns the corrected beat on ``rd_data[b]``
+in cycle c + 1 and holds it until the bank's next read, as the read data of
+``fsh_ram_1r1w`` do. The decoders sit between the bank output and the port,
+so the read data and ``rd_ue`` are combinational from the RAM output
+register. ``rd_check`` is registered with the read and held with the data.
+``rd_ue[b]`` is set when a codeword marked in the held ``rd_check[b]`` has a
+double-bit error. Codewords that are not marked are corrected when they
+can be, but never counted and never raise ``rd_ue``.
+
+The checked codewords with a single-bit and with a double-bit error of all
+banks read in cycle c are summed and given on ``rd_corrected`` and
+``rd_uncorrected`` in cycle c + 3, once per read.
+
+Error injection
+===============
+
+``fsh_hot`` routes ``cmd_hot_inject_arm`` to the tag store for targets
+``HOT_INJ_TAG`` and ``HOT_INJ_SIDE`` and to the data store for
+``HOT_INJ_DATA``. Target 3 reaches neither store, so it flips nothing and
+``ARM`` stays set.
+
+=================  ==================================================================
+Target             Item flipped
+=================  ==================================================================
+``HOT_INJ_DATA``   codeword ``word`` of the next beat written with ``wr_from_read`` set
+``HOT_INJ_SIDE``   the next side codeword written
+``HOT_INJ_TAG``    the next tag entry written, after its parity is set
+=================  ==================================================================
+
+Bit ``bit0`` is inverted, and bit ``bit1`` as well when ``two`` is set. A
+position beyond the item (62 bits for an entry, 72 for a codeword) flips
+nothing, and two equal positions flip one bit. ``hot_cmd_inject_done`` is a
+pulse in the cycle the item is written at the store's port, also when
+nothing was flipped, so the command processor clears ``ARM`` before the
+next item can be written.
+
+Counters
+========
+
+``hot_cmd_count`` holds the counters in ``hot_cnt_e`` order. The five
+clearable counters saturate at 0xFFFFFFFF, and a clear bit of
+``cmd_hot_count_clear`` sets its counter to zero and wins over an increment
+in the same cycle. The clear bits of ``HOT_CNT_ENTRIES`` and
+``HOT_CNT_BEATS`` are ignored.
+
+=========================  ====================================================
+Counter                    Increment
+=========================  ====================================================
+``HOT_CNT_LOOKUPS``        every request looked up
+``HOT_CNT_HITS``           every lookup with a matching way, also with a side
+                           double-bit error
+``HOT_CNT_ENTRIES``        level, valid entries
+``HOT_CNT_BEATS``          level, the fill engine's fill pointer
+``HOT_CNT_CORRECTED``      side single-bit errors of INT8 and INT4 hits, plus
+                           checked data codewords with a single-bit error
+``HOT_CNT_UNCORRECTED``    side double-bit errors, plus checked data codewords
+                           with a double-bit error
+``HOT_CNT_PARITY``         every lookup that found a valid way with a parity
+                           error, once per lookup
+=========================  ====================================================
+
+The lookup counts reach their counters five cycles after the request is
+accepted, and the data-store counts four cycles after the read.
+
+Ports
+=====
+
+==============================  =====  ============================  ==================================
+Port                            Dir    Type or width                 Description
+==============================  =====  ============================  ==================================
+``idx_hot_row_valid``           in     1                             row request
+``hot_idx_row_ready``           out    1                             credit of the output FIFO
+``idx_hot_row``                 in     ``rowreq_t``
+``hot_issue_row_valid``         out    1                             looked-up request
+``issue_hot_row_ready``         in     1
+``hot_issue_row``               out    ``hotreq_t``                  request, ``hit``, ``beat``, ``sb``
+``rob_hot_rd_en``               in     4                             data-store read, one bit a bank
+``rob_hot_rd_addr``             in     4 x ``HOT_BANK_ADDR_W``       beat / 4
+``rob_hot_rd_check``            in     4 x 8                         codewords holding the row's elements
+``hot_rob_rd_data``             out    4 x 512                       corrected beat, held
+``hot_rob_rd_ue``               out    4                             checked double-bit error, held
+``cmd_hot_job_valid``           in     1                             pin or unpin job
+``hot_cmd_job_ready``           out    1
+``cmd_hot_job``                 in     ``hotjob_t``
+``hot_cmd_end_valid``           out    1                             job end, no ready
+``hot_cmd_end``                 out    ``hotend_t``
+``hot_cmd_creq_valid``          out    1                             control read of the fill engine
+``cmd_hot_creq_ready``          in     1
+``hot_cmd_creq``                out    ``creq_t``
+``rob_ctl_resp_valid``          in     1                             shared control response bus
+``rob_ctl_resp``                in     ``cresp_t``
+``hot_cmd_count``               out    7 x 32                        counters in ``hot_cnt_e`` order
+``cmd_hot_count_clear``         in     7                             clear pulses
+``cmd_hot_inject_arm``          in     1                             ``HOT_INJECT.ARM``
+``cmd_hot_inject``              in     ``hot_inject_t``              bits, target and codeword
+``hot_cmd_inject_done``         out    1                             pulse, clears ``ARM``
+==============================  =====  ============================  ==================================
+
+Timing
+======
+
+Every stage of the lookup and the data-store write is registered. The
+longest lookup stage is the compare in cycle 2, which runs from the tag RAM
+output through a 44-bit equality and the parity tree of every way, the
+priority select and a 4-to-1 select of the beat and side codeword.
+
+Two paths end at the pins of a mapped ``fsh_ram_sp`` and therefore have
+half a period:
+
+* The reorder buffer's ``rob_hot_rd_en`` and ``rob_hot_rd_addr`` reach the
+  bank pins through one multiplexer, so you must drive them from registers
+  or from very little logic.
+* The fill engine's tag and side writes reach the pins through the parity
+  tree or the side encoder, so they must also come from registers.
+
+The read data path from the bank output through the decoders into the
+reorder buffer is a full period, but the decoders take a part of it that
+the reorder buffer's own line stores do not.
+
+Verification
+============
+
+The bound checker ``fsh_hot_chk`` asserts the following:
+
+* a refused row request and a refused looked-up request are held unchanged,
+  and the output FIFO is never written while full,
+* a request without a hit carries no beat and no scale and bias, and a hit
+  is never poisoned and was looked up,
+* at most one way matches a lookup, and the lookup never reads the tag
+  store while the fill engine is active,
+* the tag store and every data bank are never read and written in one
+  cycle, at the ports and at the banks,
+* the fill pointer never passes ``HOT_BEATS``, every data write is below the
+  fill pointer and never hits a beat of an entry made valid since the last
+  ``clear_all``,
+* allocations take only free ways, completions only busy ways, and an entry
+  is written before it is made valid and fits the data store,
+* the entry count equals the number of valid bits,
+* in the cycle after a read, the checked codewords of a bank without
+  ``rd_ue`` equal the beat last written there, and the read data and
+  ``rd_ue`` hold until the bank's next read,
+* the clearable counters only grow or clear, and ``hot_cmd_inject_done``
+  comes only with ``ARM`` set and a target other than 3.
