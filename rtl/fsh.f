@@ -48,9 +48,9 @@ rtl/fsh_ia_out.sv
 rtl/fsh_ia.sv
 rtl/fsh_flat.sv
 rtl/fsh_ow.sv
-rtl/fsh_hot_fill.sv
 rtl/fsh_hot_tags.sv
 rtl/fsh_hot_data.sv
 rtl/fsh_hot_lookup.sv
+rtl/fsh_hot_fill.sv
 rtl/fsh_hot.sv
 rtl/fsh_top.sv
