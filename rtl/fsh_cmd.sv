@@ -7,7 +7,10 @@ module fsh_cmd
     parameter int IDS_PER_PORT = DEFAULT_IDS_PER_PORT,
     parameter int ARRAY_N      = DEFAULT_ARRAY_N,
     parameter int D_MAX        = DEFAULT_D_MAX,
-    parameter int F_MAX        = DEFAULT_F_MAX
+    parameter int F_MAX        = DEFAULT_F_MAX,
+    parameter int HOT_SETS     = DEFAULT_HOT_SETS,
+    parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -73,6 +76,25 @@ module fsh_cmd
     input  logic [31:0] spad_cmd_ecc_uncorrected,
     output logic [ 1:0] cmd_spad_ecc_clear,
 
+    // Pin and unpin jobs
+    output logic    cmd_hot_job_valid,
+    input  logic    hot_cmd_job_ready,
+    output hotjob_t cmd_hot_job,
+    input  logic    hot_cmd_end_valid,
+    input  hotend_t hot_cmd_end,
+
+    // Fill engine control reads
+    input  logic  hot_cmd_creq_valid,
+    output logic  cmd_hot_creq_ready,
+    input  creq_t hot_cmd_creq,
+
+    // Hot-row cache counters and injection
+    input  logic        [HOT_COUNTERS-1:0][HOT_COUNTER_W-1:0] hot_cmd_count,
+    output logic        [HOT_COUNTERS-1:0]                    cmd_hot_count_clear,
+    output logic                                              cmd_hot_inject_arm,
+    output hot_inject_t                                       cmd_hot_inject,
+    input  logic                                              hot_cmd_inject_done,
+
     // Stray responses
     input logic rob_cmd_stray,
     input logic ow_cmd_stray
@@ -84,57 +106,95 @@ module fsh_cmd
 
   // Completion queue entry
   typedef struct packed {
-    logic [JOB_TAG_W-1:0] tag;
-    logic [ERR_KINDS-1:0] errs;
-    err_e                 first_err;
-    logic [SAMPLE_W-1:0]  first_sample;
-    logic [FEAT_W-1:0]    first_feature;
-    logic [31:0]          poisoned;
-    logic [STAMP_W-1:0]   start_stamp;
-    logic [STAMP_W-1:0]   end_stamp;
+    logic [JOB_TAG_W-1:0]    tag;
+    logic [CQ_ERR_KINDS-1:0] errs;
+    logic [CQ_ERR_W-1:0]     first_err;
+    logic [SAMPLE_W-1:0]     first_sample;
+    logic [FEAT_W-1:0]       first_feature;
+    logic [31:0]             poisoned;
+    logic [STAMP_W-1:0]      start_stamp;
+    logic [STAMP_W-1:0]      end_stamp;
   } cq_entry_t;
 
+  // Job end of either source, in completion entry widths
+  typedef struct packed {
+    logic [JOB_W-1:0]        job;
+    logic [CQ_ERR_KINDS-1:0] errs;
+    logic [CQ_ERR_W-1:0]     first_err;
+    logic [SAMPLE_W-1:0]     first_sample;
+    logic [FEAT_W-1:0]       first_feature;
+    logic [31:0]             poisoned;
+    logic [STAMP_W-1:0]      end_stamp;
+  } cend_t;
+
+  // Pin and unpin job sequence
+  typedef enum logic [1:0] {
+    BAR_IDLE,
+    BAR_OFFER,
+    BAR_RUN,
+    BAR_END
+  } bar_state_e;
+
   // Register file and fetch pipeline
-  logic                                 regs_fetch_enable;
-  logic      [ADDR_W-BEAT_OFFSET_W-1:0] regs_fetch_ring_line;
-  logic      [          RING_IDX_W-1:0] regs_fetch_ring_size;
-  logic      [          RING_IDX_W-1:0] regs_fetch_ring_tail;
-  logic                                 regs_fetch_ring_clear;
-  logic      [          RING_IDX_W-1:0] fetch_regs_ring_head;
-  logic                                 regs_cq_pop;
-  logic      [             STAMP_W-1:0] regs_cycle;
-  logic      [             STAMP_W-1:0] cycle_prev_q;
+  logic                                  regs_fetch_enable;
+  logic       [ADDR_W-BEAT_OFFSET_W-1:0] regs_fetch_ring_line;
+  logic       [          RING_IDX_W-1:0] regs_fetch_ring_size;
+  logic       [          RING_IDX_W-1:0] regs_fetch_ring_tail;
+  logic                                  regs_fetch_ring_clear;
+  logic       [          RING_IDX_W-1:0] fetch_regs_ring_head;
+  logic                                  regs_cq_pop;
+  logic       [             STAMP_W-1:0] regs_cycle;
+  logic       [             STAMP_W-1:0] cycle_prev_q;
 
   // Job accounting
-  logic                                 cq_fetch_room;
-  logic                                 fetch_cq_launch;
-  logic                                 fetch_cq_start_valid;
-  logic      [               JOB_W-1:0] fetch_cq_start_job;
-  logic                                 fetch_cq_tag_valid;
-  logic      [               JOB_W-1:0] fetch_cq_tag_job;
-  logic      [           JOB_TAG_W-1:0] fetch_cq_tag;
-  logic      [           JOB_CNT_W-1:0] jobs_q;
-  logic      [           JOB_TAG_W-1:0] slot_tag_q            [MAX_JOBS];
-  logic      [             STAMP_W-1:0] slot_start_q          [MAX_JOBS];
+  logic                                  cq_fetch_room;
+  logic                                  fetch_cq_launch;
+  logic                                  fetch_cq_start_valid;
+  logic       [               JOB_W-1:0] fetch_cq_start_job;
+  logic                                  fetch_cq_tag_valid;
+  logic       [               JOB_W-1:0] fetch_cq_tag_job;
+  logic       [           JOB_TAG_W-1:0] fetch_cq_tag;
+  logic                                  fetch_cq_barrier_valid;
+  logic                                  fetch_cq_barrier_rejected;
+  logic       [               JOB_W-1:0] fetch_cq_barrier_job;
+  hotjob_t                               fetch_cq_barrier;
+  logic                                  cq_fetch_barrier_done;
+  logic       [           JOB_CNT_W-1:0] jobs_q;
+  logic       [           JOB_TAG_W-1:0] slot_tag_q                [MAX_JOBS];
+  logic       [             STAMP_W-1:0] slot_start_q              [MAX_JOBS];
+
+  // Pin and unpin jobs, and the control read channel they borrow
+  bar_state_e                            bar_state_q;
+  logic                                  bar_start;
+  logic                                  bar_hot_end;
+  logic                                  bar_reject_end;
+  logic                                  hot_run;
+  logic                                  fetch_creq_valid;
+  logic                                  fetch_creq_ready;
+  creq_t                                 fetch_creq;
 
   // Job ends and completion queue
-  logic                                 end_valid_q;
-  jend_t                                end_q;
-  cq_entry_t                            cq_push_entry;
+  logic                                  end_valid_q;
+  cend_t                                 end_d;
+  cend_t                                 end_q;
+  cq_entry_t                             cq_push_entry;
   // Always set by the reservation, the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 cq_push_ready;
+  logic                                  cq_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 cq_valid;
-  cq_entry_t                            cq_head;
-  logic      [          CQ_COUNT_W-1:0] cq_count;
+  logic                                  cq_valid;
+  cq_entry_t                             cq_head;
+  logic       [          CQ_COUNT_W-1:0] cq_count;
 
   fsh_cmd_regs #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
       .IDS_PER_PORT(IDS_PER_PORT),
       .ARRAY_N     (ARRAY_N),
       .D_MAX       (D_MAX),
-      .F_MAX       (F_MAX)
+      .F_MAX       (F_MAX),
+      .HOT_SETS    (HOT_SETS),
+      .HOT_WAYS    (HOT_WAYS),
+      .HOT_BEATS   (HOT_BEATS)
   ) u_regs (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -185,6 +245,11 @@ module fsh_cmd
       .spad_cmd_ecc_corrected  (spad_cmd_ecc_corrected),
       .spad_cmd_ecc_uncorrected(spad_cmd_ecc_uncorrected),
       .cmd_spad_ecc_clear      (cmd_spad_ecc_clear),
+      .hot_cmd_count           (hot_cmd_count),
+      .cmd_hot_count_clear     (cmd_hot_count_clear),
+      .cmd_hot_inject_arm      (cmd_hot_inject_arm),
+      .cmd_hot_inject          (cmd_hot_inject),
+      .hot_cmd_inject_done     (hot_cmd_inject_done),
       .rob_cmd_stray           (rob_cmd_stray),
       .ow_cmd_stray            (ow_cmd_stray)
   );
@@ -193,39 +258,44 @@ module fsh_cmd
       .D_MAX(D_MAX),
       .F_MAX(F_MAX)
   ) u_fetch (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_fetch_enable    (regs_fetch_enable),
-      .regs_fetch_ring_line (regs_fetch_ring_line),
-      .regs_fetch_ring_size (regs_fetch_ring_size),
-      .regs_fetch_ring_tail (regs_fetch_ring_tail),
-      .regs_fetch_ring_clear(regs_fetch_ring_clear),
-      .fetch_regs_ring_head (fetch_regs_ring_head),
-      .cq_fetch_room        (cq_fetch_room),
-      .fetch_cq_launch      (fetch_cq_launch),
-      .fetch_cq_start_valid (fetch_cq_start_valid),
-      .fetch_cq_start_job   (fetch_cq_start_job),
-      .fetch_cq_tag_valid   (fetch_cq_tag_valid),
-      .fetch_cq_tag_job     (fetch_cq_tag_job),
-      .fetch_cq_tag         (fetch_cq_tag),
-      .cmd_issue_creq_valid (cmd_issue_creq_valid),
-      .issue_cmd_creq_ready (issue_cmd_creq_ready),
-      .cmd_issue_creq       (cmd_issue_creq),
-      .rob_ctl_resp_valid   (rob_ctl_resp_valid),
-      .rob_ctl_resp         (rob_ctl_resp),
-      .issue_cmd_ar_valid   (issue_cmd_ar_valid),
-      .issue_cmd_ar_tag     (issue_cmd_ar_tag),
-      .cmd_idx_job_valid    (cmd_idx_job_valid),
-      .idx_cmd_job_ready    (idx_cmd_job_ready),
-      .cmd_idx_job          (cmd_idx_job),
-      .cmd_idx_table_we     (cmd_idx_table_we),
-      .cmd_idx_table_half   (cmd_idx_table_half),
-      .cmd_idx_table_index  (cmd_idx_table_index),
-      .cmd_idx_table        (cmd_idx_table),
-      .idx_cmd_half_free    (idx_cmd_half_free),
-      .cmd_ow_job_valid     (cmd_ow_job_valid),
-      .ow_cmd_job_ready     (ow_cmd_job_ready),
-      .cmd_ow_job           (cmd_ow_job)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_fetch_enable        (regs_fetch_enable),
+      .regs_fetch_ring_line     (regs_fetch_ring_line),
+      .regs_fetch_ring_size     (regs_fetch_ring_size),
+      .regs_fetch_ring_tail     (regs_fetch_ring_tail),
+      .regs_fetch_ring_clear    (regs_fetch_ring_clear),
+      .fetch_regs_ring_head     (fetch_regs_ring_head),
+      .cq_fetch_room            (cq_fetch_room),
+      .fetch_cq_launch          (fetch_cq_launch),
+      .fetch_cq_start_valid     (fetch_cq_start_valid),
+      .fetch_cq_start_job       (fetch_cq_start_job),
+      .fetch_cq_tag_valid       (fetch_cq_tag_valid),
+      .fetch_cq_tag_job         (fetch_cq_tag_job),
+      .fetch_cq_tag             (fetch_cq_tag),
+      .fetch_cq_barrier_valid   (fetch_cq_barrier_valid),
+      .fetch_cq_barrier_rejected(fetch_cq_barrier_rejected),
+      .fetch_cq_barrier_job     (fetch_cq_barrier_job),
+      .fetch_cq_barrier         (fetch_cq_barrier),
+      .cq_fetch_barrier_done    (cq_fetch_barrier_done),
+      .cmd_issue_creq_valid     (fetch_creq_valid),
+      .issue_cmd_creq_ready     (fetch_creq_ready),
+      .cmd_issue_creq           (fetch_creq),
+      .rob_ctl_resp_valid       (rob_ctl_resp_valid & ~hot_run),
+      .rob_ctl_resp             (rob_ctl_resp),
+      .issue_cmd_ar_valid       (issue_cmd_ar_valid & ~hot_run),
+      .issue_cmd_ar_tag         (issue_cmd_ar_tag),
+      .cmd_idx_job_valid        (cmd_idx_job_valid),
+      .idx_cmd_job_ready        (idx_cmd_job_ready),
+      .cmd_idx_job              (cmd_idx_job),
+      .cmd_idx_table_we         (cmd_idx_table_we),
+      .cmd_idx_table_half       (cmd_idx_table_half),
+      .cmd_idx_table_index      (cmd_idx_table_index),
+      .cmd_idx_table            (cmd_idx_table),
+      .idx_cmd_half_free        (idx_cmd_half_free),
+      .cmd_ow_job_valid         (cmd_ow_job_valid),
+      .ow_cmd_job_ready         (ow_cmd_job_ready),
+      .cmd_ow_job               (cmd_ow_job)
   );
 
   // Start a job only if its completion entry is already reserved
@@ -254,18 +324,87 @@ module fsh_cmd
     end
   end
 
+  // Hand a pin or unpin job over once it is the only job in flight
+  assign bar_start = (bar_state_q == BAR_IDLE) & fetch_cq_barrier_valid & (jobs_q == JOB_CNT_W'(1));
+  assign bar_reject_end = bar_start & fetch_cq_barrier_rejected;
+  assign bar_hot_end = (bar_state_q == BAR_RUN) & hot_cmd_end_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_state_q <= BAR_IDLE;
+    end else begin
+      case (bar_state_q)
+        BAR_IDLE: begin
+          if (bar_start) begin
+            bar_state_q <= fetch_cq_barrier_rejected ? BAR_END : BAR_OFFER;
+          end
+        end
+        BAR_OFFER: begin
+          if (hot_cmd_job_ready) begin
+            bar_state_q <= BAR_RUN;
+          end
+        end
+        BAR_RUN: begin
+          if (hot_cmd_end_valid) begin
+            bar_state_q <= BAR_END;
+          end
+        end
+        default: bar_state_q <= BAR_IDLE;
+      endcase
+    end
+  end
+
+  assign cmd_hot_job_valid = (bar_state_q == BAR_OFFER);
+  assign cmd_hot_job = fetch_cq_barrier;
+  assign cq_fetch_barrier_done = (bar_state_q == BAR_END);
+
+  // Lend the control read channel to the fill engine while its job runs
+  assign hot_run = (bar_state_q == BAR_RUN);
+  assign cmd_issue_creq_valid = hot_run ? hot_cmd_creq_valid : fetch_creq_valid;
+  assign cmd_issue_creq = hot_run ? hot_cmd_creq : fetch_creq;
+  assign fetch_creq_ready = issue_cmd_creq_ready & ~hot_run;
+  assign cmd_hot_creq_ready = issue_cmd_creq_ready & hot_run;
+
+  // Select the job end, widening the gather error fields
+  always_comb begin
+    end_d.job           = ow_cmd_end.job;
+    end_d.errs          = CQ_ERR_KINDS'(ow_cmd_end.errs);
+    end_d.first_err     = CQ_ERR_W'(ow_cmd_end.first_err);
+    end_d.first_sample  = ow_cmd_end.first_sample;
+    end_d.first_feature = ow_cmd_end.first_feature;
+    end_d.poisoned      = ow_cmd_end.poisoned;
+    end_d.end_stamp     = ow_cmd_end.end_stamp;
+    if (bar_hot_end) begin
+      end_d.job           = fetch_cq_barrier_job;
+      end_d.errs          = hot_cmd_end.errs;
+      end_d.first_err     = hot_cmd_end.first_err;
+      end_d.first_sample  = hot_cmd_end.first_entry;
+      end_d.first_feature = '0;
+      end_d.poisoned      = 32'(hot_cmd_end.failed);
+      end_d.end_stamp     = regs_cycle;
+    end else if (bar_reject_end) begin
+      end_d.job           = fetch_cq_barrier_job;
+      end_d.errs          = CQ_ERR_KINDS'(err_bit(ERR_DESC_INVALID));
+      end_d.first_err     = CQ_ERR_W'(ERR_DESC_INVALID);
+      end_d.first_sample  = '0;
+      end_d.first_feature = '0;
+      end_d.poisoned      = '0;
+      end_d.end_stamp     = regs_cycle;
+    end
+  end
+
   // Register the job end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_valid_q <= 1'b0;
     end else begin
-      end_valid_q <= ow_cmd_end_valid;
+      end_valid_q <= ow_cmd_end_valid | bar_hot_end | bar_reject_end;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ow_cmd_end_valid) begin
-      end_q <= ow_cmd_end;
+    if (ow_cmd_end_valid || bar_hot_end || bar_reject_end) begin
+      end_q <= end_d;
     end
   end
 

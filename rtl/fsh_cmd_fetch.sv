@@ -27,6 +27,13 @@ module fsh_cmd_fetch
     output logic [    JOB_W-1:0] fetch_cq_tag_job,
     output logic [JOB_TAG_W-1:0] fetch_cq_tag,
 
+    // Pin and unpin jobs waiting at the loader
+    output logic                fetch_cq_barrier_valid,
+    output logic                fetch_cq_barrier_rejected,
+    output logic    [JOB_W-1:0] fetch_cq_barrier_job,
+    output hotjob_t             fetch_cq_barrier,
+    input  logic                cq_fetch_barrier_done,
+
     // Control reads
     output logic   cmd_issue_creq_valid,
     input  logic   issue_cmd_creq_ready,
@@ -72,7 +79,8 @@ module fsh_cmd_fetch
 
   // Descriptor flags byte
   typedef struct packed {
-    logic [1:0] zero;
+    logic       zero;
+    logic       hot_lookup;
     logic       dense_bf16;
     logic       dense_first;
     logic       out_bf16;
@@ -85,7 +93,8 @@ module fsh_cmd_fetch
     logic [63:0] table_addr;
     logic [63:0] out_addr;
     logic [63:0] dense_addr;
-    logic [47:0] reserved;
+    logic [39:0] reserved;
+    logic [7:0]  kind;
     logic [15:0] dim;
     flags_t      flags;
     logic [7:0]  tables;
@@ -107,6 +116,8 @@ module fsh_cmd_fetch
   // Checked descriptor, one per job slot
   typedef struct packed {
     err_e                err;
+    logic                barrier;
+    hot_job_e            hot_kind;
     logic [SAMPLE_W-1:0] batch;
     logic [FEAT_W-1:0]   tables;
     logic [DIM_W-1:0]    dim;
@@ -115,6 +126,7 @@ module fsh_cmd_fetch
     logic                out_bf16;
     logic                dense_first;
     logic                dense_bf16;
+    logic                hot_lookup;
     logic [ADDR_W-1:0]   dense_addr;
     logic [ADDR_W-1:0]   out_addr;
     logic [LINE_W-1:0]   table_line;
@@ -126,7 +138,8 @@ module fsh_cmd_fetch
     LD_HALF,
     LD_ISSUE,
     LD_WAIT,
-    LD_TOKEN
+    LD_TOKEN,
+    LD_BARRIER
   } ld_state_e;
 
   // Only the alignment bits and the bits above the address width are checked
@@ -165,6 +178,9 @@ module fsh_cmd_fetch
 
   // Descriptor check and store
   logic                                   desc_arrive;
+  logic                                   desc_kind_barrier;
+  logic                                   gather_invalid;
+  logic                                   list_invalid;
   logic                                   desc_invalid;
   err_e                                   desc_err;
   desc_entry_t                            desc_wr_entry;
@@ -172,6 +188,8 @@ module fsh_cmd_fetch
   logic                                   desc_rd_en;
   logic        [            MAX_JOBS-1:0] desc_pending_q;
   logic        [            MAX_JOBS-1:0] desc_ready_q;
+  logic                                   barrier_q;
+  logic                                   ld_release;
 
   // Table entry check and write
   logic                                   tbl_arrive;
@@ -186,7 +204,10 @@ module fsh_cmd_fetch
   // Table array loader
   ld_state_e                              ld_state_q;
   logic        [               JOB_W-1:0] ld_job_q;
+  // The pin or unpin flag is taken from the descriptor RAM output instead
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_entry_t                            ld_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   ld_half_q;
   logic                                   ld_claimed_q;
   logic        [              LINE_W-1:0] ld_line_q;
@@ -213,12 +234,16 @@ module fsh_cmd_fetch
   logic        [  $clog2(MAX_JOBS+1)-1:0] ow_job_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Launch a descriptor read when the ring has work and a job may start
-  assign launch_ok   = regs_fetch_enable & (ring_head_q != regs_fetch_ring_tail) & cq_fetch_room;
-  assign creq_load   = ~creq_valid_q | issue_cmd_creq_ready;
-  assign burst_take  = (ld_state_q == LD_ISSUE) & creq_load;
+  // Launch a descriptor read when the ring has work and a job may start. The
+  // kind of a job is known only from its descriptor, so a read is launched
+  // only when no other descriptor read is outstanding and no pin or unpin job
+  // is in flight.
+  assign launch_ok = regs_fetch_enable & (ring_head_q != regs_fetch_ring_tail) & cq_fetch_room &
+      (desc_pending_q == '0) & ~barrier_q;
+  assign creq_load = ~creq_valid_q | issue_cmd_creq_ready;
+  assign burst_take = (ld_state_q == LD_ISSUE) & creq_load;
   assign launch_take = launch_ok & creq_load & (ld_state_q != LD_ISSUE);
-  assign desc_line   = regs_fetch_ring_line + LINE_W'(ring_head_q);
+  assign desc_line = regs_fetch_ring_line + LINE_W'(ring_head_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,12 +333,19 @@ module fsh_cmd_fetch
   assign desc_arrive = resp_valid_q & ~resp_table & desc_pending_q[resp_job];
 
   always_comb begin
-    desc_invalid = (desc_raw.batch == '0) || (desc_raw.tables == '0) ||
+    gather_invalid = (desc_raw.batch == '0) || (desc_raw.tables == '0) ||
         (desc_raw.tables > 8'(F_MAX - 1)) || (desc_raw.dim[DIM_SHIFT-1:0] != '0) ||
         (desc_raw.dim < 16'(DIM_STEP)) || (desc_raw.dim > 16'(D_MAX)) ||
-        (desc_raw.flags.mode == 2'd3) || (desc_raw.flags.zero != '0) ||
+        (desc_raw.flags.mode == 2'd3) || desc_raw.flags.zero ||
         addr_bad(desc_raw.dense_addr) || addr_bad(desc_raw.out_addr) ||
         addr_bad(desc_raw.table_addr);
+    list_invalid = (desc_raw.batch == '0) || addr_bad(desc_raw.table_addr);
+    case (desc_raw.kind)
+      KIND_GATHER: desc_invalid = gather_invalid;
+      KIND_PIN, KIND_UNPIN: desc_invalid = list_invalid;
+      KIND_UNPIN_ALL: desc_invalid = 1'b0;
+      default: desc_invalid = 1'b1;
+    endcase
     if (resp_err_q) begin
       desc_err = ERR_DESC;
     end else if (desc_invalid) begin
@@ -323,8 +355,14 @@ module fsh_cmd_fetch
     end
   end
 
+  // A failed read leaves the kind unknown, so the job is rejected as a gather job
+  assign desc_kind_barrier = ~resp_err_q & (desc_raw.kind inside {KIND_PIN, KIND_UNPIN,
+                                                                  KIND_UNPIN_ALL});
+
   always_comb begin
     desc_wr_entry.err         = desc_err;
+    desc_wr_entry.barrier     = desc_kind_barrier;
+    desc_wr_entry.hot_kind    = hot_job_e'(desc_raw.kind[1:0] - 2'd1);
     desc_wr_entry.batch       = desc_raw.batch;
     desc_wr_entry.tables      = desc_raw.tables[FEAT_W-1:0];
     desc_wr_entry.dim         = DIM_W'(desc_raw.dim[DIM_SHIFT+:DIM_W+1] - (DIM_W + 1)'(1));
@@ -333,6 +371,7 @@ module fsh_cmd_fetch
     desc_wr_entry.out_bf16    = desc_raw.flags.out_bf16;
     desc_wr_entry.dense_first = desc_raw.flags.dense_first;
     desc_wr_entry.dense_bf16  = desc_raw.flags.dense_bf16;
+    desc_wr_entry.hot_lookup  = desc_raw.flags.hot_lookup;
     desc_wr_entry.dense_addr  = desc_raw.dense_addr[ADDR_W-1:0];
     desc_wr_entry.out_addr    = desc_raw.out_addr[ADDR_W-1:0];
     desc_wr_entry.table_line  = desc_raw.table_addr[ADDR_W-1:BEAT_OFFSET_W];
@@ -410,10 +449,21 @@ module fsh_cmd_fetch
         end
         if (desc_arrive && (resp_job == JOB_W'(j))) begin
           desc_ready_q[j] <= 1'b1;
-        end else if (token_go && (ld_job_q == JOB_W'(j))) begin
+        end else if (ld_release && (ld_job_q == JOB_W'(j))) begin
           desc_ready_q[j] <= 1'b0;
         end
       end
+    end
+  end
+
+  // Hold further fetches from a pin or unpin descriptor until its entry is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barrier_q <= 1'b0;
+    end else if (desc_arrive && desc_kind_barrier) begin
+      barrier_q <= 1'b1;
+    end else if (cq_fetch_barrier_done) begin
+      barrier_q <= 1'b0;
     end
   end
 
@@ -436,6 +486,7 @@ module fsh_cmd_fetch
 
   assign token_go = (ld_state_q == LD_TOKEN) & ow_push_ready &
       ((job_err != ERR_NONE) | idx_push_ready);
+  assign ld_release = token_go | ((ld_state_q == LD_BARRIER) & cq_fetch_barrier_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,7 +511,13 @@ module fsh_cmd_fetch
           ld_rd_err_q    <= 1'b0;
           ld_invalid_q   <= 1'b0;
           tbl_count_q    <= '0;
-          ld_state_q     <= (desc_rd_entry.err != ERR_NONE) ? LD_TOKEN : LD_HALF;
+          if (desc_rd_entry.barrier) begin
+            ld_state_q <= LD_BARRIER;
+          end else if (desc_rd_entry.err != ERR_NONE) begin
+            ld_state_q <= LD_TOKEN;
+          end else begin
+            ld_state_q <= LD_HALF;
+          end
         end
         LD_HALF: begin
           if (half_take) begin
@@ -488,6 +545,12 @@ module fsh_cmd_fetch
             if (job_err == ERR_NONE) begin
               ld_half_q <= ~ld_half_q;
             end
+          end
+        end
+        LD_BARRIER: begin
+          if (cq_fetch_barrier_done) begin
+            ld_job_q   <= ld_job_q + JOB_W'(1);
+            ld_state_q <= LD_IDLE;
           end
         end
         default: ld_state_q <= LD_IDLE;
@@ -558,6 +621,7 @@ module fsh_cmd_fetch
       job_token.out_bf16     = ld_entry_q.out_bf16;
       job_token.dense_first  = ld_entry_q.dense_first;
       job_token.dense_bf16   = ld_entry_q.dense_bf16;
+      job_token.hot_lookup   = ld_entry_q.hot_lookup;
       job_token.table_half   = ld_half_q;
       job_token.dense_addr   = ld_entry_q.dense_addr;
       job_token.out_addr     = ld_entry_q.out_addr;
@@ -597,6 +661,14 @@ module fsh_cmd_fetch
   // Job accounting outputs
   assign fetch_regs_ring_head = ring_head_q;
   assign fetch_cq_launch = launch_take;
+
+  // Pin or unpin job at the loader, with the list address rebuilt from its line
+  assign fetch_cq_barrier_valid = (ld_state_q == LD_BARRIER);
+  assign fetch_cq_barrier_rejected = (ld_entry_q.err != ERR_NONE);
+  assign fetch_cq_barrier_job = ld_job_q;
+  assign fetch_cq_barrier.kind = ld_entry_q.hot_kind;
+  assign fetch_cq_barrier.count = ld_entry_q.batch;
+  assign fetch_cq_barrier.list_addr = {ld_entry_q.table_line, {BEAT_OFFSET_W{1'b0}}};
 
   // Stamp the job whose descriptor address was accepted on port 0
   assign fetch_cq_start_valid = issue_cmd_ar_valid & (issue_cmd_ar_tag[JOB_W] == TAG_DESC);

@@ -8,6 +8,9 @@ module fsh_cmd_regs
     parameter  int ARRAY_N      = DEFAULT_ARRAY_N,
     parameter  int D_MAX        = DEFAULT_D_MAX,
     parameter  int F_MAX        = DEFAULT_F_MAX,
+    parameter  int HOT_SETS     = DEFAULT_HOT_SETS,
+    parameter  int HOT_WAYS     = DEFAULT_HOT_WAYS,
+    parameter  int HOT_BEATS    = DEFAULT_HOT_BEATS,
     localparam int RING_IDX_W   = 16,
     localparam int CQ_COUNT_W   = $clog2(CQ_DEPTH + 1),
     localparam int JOB_CNT_W    = $clog2(MAX_JOBS + 1)
@@ -50,18 +53,18 @@ module fsh_cmd_regs
     input  logic [          RING_IDX_W-1:0] fetch_regs_ring_head,
 
     // Completion queue head and job count
-    input  logic                  cq_regs_valid,
-    input  logic [CQ_COUNT_W-1:0] cq_regs_count,
-    input  logic [ JOB_CNT_W-1:0] cq_regs_jobs,
-    input  logic [ JOB_TAG_W-1:0] cq_regs_tag,
-    input  logic [ ERR_KINDS-1:0] cq_regs_errs,
-    input  err_e                  cq_regs_first_err,
-    input  logic [  SAMPLE_W-1:0] cq_regs_first_sample,
-    input  logic [    FEAT_W-1:0] cq_regs_first_feature,
-    input  logic [          31:0] cq_regs_poisoned,
-    input  logic [   STAMP_W-1:0] cq_regs_start,
-    input  logic [   STAMP_W-1:0] cq_regs_end,
-    output logic                  regs_cq_pop,
+    input  logic                    cq_regs_valid,
+    input  logic [  CQ_COUNT_W-1:0] cq_regs_count,
+    input  logic [   JOB_CNT_W-1:0] cq_regs_jobs,
+    input  logic [   JOB_TAG_W-1:0] cq_regs_tag,
+    input  logic [CQ_ERR_KINDS-1:0] cq_regs_errs,
+    input  logic [    CQ_ERR_W-1:0] cq_regs_first_err,
+    input  logic [    SAMPLE_W-1:0] cq_regs_first_sample,
+    input  logic [      FEAT_W-1:0] cq_regs_first_feature,
+    input  logic [            31:0] cq_regs_poisoned,
+    input  logic [     STAMP_W-1:0] cq_regs_start,
+    input  logic [     STAMP_W-1:0] cq_regs_end,
+    output logic                    regs_cq_pop,
 
     // Cycle counter
     output logic [STAMP_W-1:0] regs_cycle,
@@ -75,6 +78,13 @@ module fsh_cmd_regs
     input  logic [31:0] spad_cmd_ecc_corrected,
     input  logic [31:0] spad_cmd_ecc_uncorrected,
     output logic [ 1:0] cmd_spad_ecc_clear,
+
+    // Hot-row cache counters and injection
+    input  logic        [HOT_COUNTERS-1:0][HOT_COUNTER_W-1:0] hot_cmd_count,
+    output logic        [HOT_COUNTERS-1:0]                    cmd_hot_count_clear,
+    output logic                                              cmd_hot_inject_arm,
+    output hot_inject_t                                       cmd_hot_inject,
+    input  logic                                              hot_cmd_inject_done,
 
     // Stray responses
     input logic rob_cmd_stray,
@@ -90,6 +100,7 @@ module fsh_cmd_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUILD0 = 12'h004;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUILD1 = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUILD2 = 12'h00C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h014;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE_LO = 12'h020;
@@ -112,6 +123,8 @@ module fsh_cmd_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_ECC_UNCORRECTED = 12'h078;
   localparam logic [AXIL_ADDR_W-1:0] REG_CYCLE_LO = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_CYCLE_HI = 12'h084;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HOT_COUNT = 12'h090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HOT_INJECT = 12'h0AC;
 
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h4653_4801;
 
@@ -133,73 +146,88 @@ module fsh_cmd_regs
   localparam int INJECT_ARM = 16;
   localparam int INJECT_TWO = 17;
   localparam int INJECT_W = 18;
+  localparam int HOT_INJECT_TARGET = 18;
+  localparam int HOT_INJECT_WORD = 20;
+  localparam int HOT_INJECT_W = HOT_INJECT_WORD + 3;
+
+  // Counters that a write clears, the others are levels
+  localparam logic [HOT_COUNTERS-1:0] HOT_CLEARABLE = HOT_COUNTERS'(
+      (1 << HOT_CNT_LOOKUPS) | (1 << HOT_CNT_HITS) | (1 << HOT_CNT_CORRECTED) |
+      (1 << HOT_CNT_UNCORRECTED) | (1 << HOT_CNT_PARITY));
 
   // Write channel
-  logic                   aw_held_q;
-  logic [AXIL_ADDR_W-1:0] aw_addr_q;
-  logic                   w_held_q;
-  logic [     WORD_W-1:0] w_data_q;
-  logic [     STRB_W-1:0] w_strb_q;
-  logic                   aw_take;
-  logic                   w_take;
-  logic                   aw_avail;
-  logic                   w_avail;
-  logic                   wr_fire;
+  logic                           aw_held_q;
+  logic        [ AXIL_ADDR_W-1:0] aw_addr_q;
+  logic                           w_held_q;
+  logic        [      WORD_W-1:0] w_data_q;
+  logic        [      STRB_W-1:0] w_strb_q;
+  logic                           aw_take;
+  logic                           w_take;
+  logic                           aw_avail;
+  logic                           w_avail;
+  logic                           wr_fire;
   // Byte offset ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [AXIL_ADDR_W-1:0] wr_addr;
+  logic        [ AXIL_ADDR_W-1:0] wr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [     WORD_W-1:0] wr_data;
-  logic [     WORD_W-1:0] wr_mask;
-  logic                   bvalid_q;
+  logic        [      WORD_W-1:0] wr_data;
+  logic        [      WORD_W-1:0] wr_mask;
+  logic                           bvalid_q;
 
   // Read channel
-  logic                   ar_take;
-  logic [AXIL_ADDR_W-1:0] rd_addr;
-  logic [     WORD_W-1:0] rd_word;
-  logic                   rvalid_q;
-  logic [     WORD_W-1:0] rdata_q;
+  logic                           ar_take;
+  logic        [ AXIL_ADDR_W-1:0] rd_addr;
+  logic        [      WORD_W-1:0] rd_word;
+  logic                           rvalid_q;
+  logic        [      WORD_W-1:0] rdata_q;
 
   // Write decode
-  logic                   wr_ctrl;
-  logic                   wr_status;
-  logic                   wr_base_lo;
-  logic                   wr_base_hi;
-  logic                   wr_size;
-  logic                   wr_tail;
-  logic                   wr_pop;
-  logic                   wr_inject;
-  logic                   wr_corrected;
-  logic                   wr_uncorrected;
+  logic                           wr_ctrl;
+  logic                           wr_status;
+  logic                           wr_base_lo;
+  logic                           wr_base_hi;
+  logic                           wr_size;
+  logic                           wr_tail;
+  logic                           wr_pop;
+  logic                           wr_inject;
+  logic                           wr_corrected;
+  logic                           wr_uncorrected;
+  logic                           wr_hot_inject;
+  logic        [HOT_COUNTERS-1:0] wr_hot_count;
 
   // Register state
-  logic [     CTRL_W-1:0] ctrl_q;
-  logic                   proto_err_q;
-  logic                   doorbell_err_q;
-  logic [BASE_LINE_W-1:0] ring_base_q;
-  logic [ RING_IDX_W-1:0] ring_size_q;
-  logic [ RING_IDX_W-1:0] ring_tail_q;
-  logic                   inject_arm_q;
-  logic                   inject_two_q;
-  logic [            6:0] inject_bit0_q;
-  logic [            6:0] inject_bit1_q;
-  logic [            1:0] ecc_clear_q;
-  logic [           31:0] cycle_lo_q;
-  logic [           31:0] cycle_hi_q;
-  logic                   cycle_lo_max_q;
-  logic [           31:0] cycle_hi_latch_q;
+  logic        [      CTRL_W-1:0] ctrl_q;
+  logic                           proto_err_q;
+  logic                           doorbell_err_q;
+  logic        [ BASE_LINE_W-1:0] ring_base_q;
+  logic        [  RING_IDX_W-1:0] ring_size_q;
+  logic        [  RING_IDX_W-1:0] ring_tail_q;
+  logic                           inject_arm_q;
+  logic                           inject_two_q;
+  logic        [             6:0] inject_bit0_q;
+  logic        [             6:0] inject_bit1_q;
+  logic        [             1:0] ecc_clear_q;
+  logic                           hot_arm_q;
+  hot_inject_t                    hot_inject_q;
+  logic        [HOT_COUNTERS-1:0] hot_clear_q;
+  logic        [            31:0] cycle_lo_q;
+  logic        [            31:0] cycle_hi_q;
+  logic                           cycle_lo_max_q;
+  logic        [            31:0] cycle_hi_latch_q;
 
   // Merged write values
-  logic [     CTRL_W-1:0] ctrl_next;
-  logic [  BASE_LO_W-1:0] base_lo_next;
-  logic [           15:0] base_hi_next;
-  logic [ RING_IDX_W-1:0] size_next;
-  logic [ RING_IDX_W-1:0] tail_next;
-  logic [   INJECT_W-1:0] inject_word;
-  logic [   INJECT_W-1:0] inject_next;
-  logic                   idle;
-  logic                   config_open;
-  logic                   tail_bad;
+  logic        [      CTRL_W-1:0] ctrl_next;
+  logic        [   BASE_LO_W-1:0] base_lo_next;
+  logic        [            15:0] base_hi_next;
+  logic        [  RING_IDX_W-1:0] size_next;
+  logic        [  RING_IDX_W-1:0] tail_next;
+  logic        [    INJECT_W-1:0] inject_word;
+  logic        [    INJECT_W-1:0] inject_next;
+  logic        [HOT_INJECT_W-1:0] hot_inject_word;
+  logic        [HOT_INJECT_W-1:0] hot_inject_next;
+  logic                           idle;
+  logic                           config_open;
+  logic                           tail_bad;
 
 
   // Accept address and data separately, hold each until both are present
@@ -260,6 +288,10 @@ module fsh_cmd_regs
     wr_inject      = wr_fire && (word_addr == REG_ECC_INJECT);
     wr_corrected   = wr_fire && (word_addr == REG_ECC_CORRECTED);
     wr_uncorrected = wr_fire && (word_addr == REG_ECC_UNCORRECTED);
+    wr_hot_inject  = wr_fire && (word_addr == REG_HOT_INJECT);
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      wr_hot_count[c] = wr_fire && (word_addr == REG_HOT_COUNT + AXIL_ADDR_W'(4 * c));
+    end
   end
 
   // Merge strobed bytes into the current values
@@ -276,6 +308,20 @@ module fsh_cmd_regs
       (wr_data[INJECT_W-1:0] & wr_mask[INJECT_W-1:0]);
 
   assign inject_word = {inject_two_q, inject_arm_q, 1'b0, inject_bit1_q, 1'b0, inject_bit0_q};
+
+  // Pack the cache injection fields with ARM between the bits and the rest
+  assign hot_inject_word = {
+    hot_inject_q.word,
+    hot_inject_q.target,
+    hot_inject_q.two,
+    hot_arm_q,
+    1'b0,
+    hot_inject_q.bit1,
+    1'b0,
+    hot_inject_q.bit0
+  };
+  assign hot_inject_next = (hot_inject_word & ~wr_mask[HOT_INJECT_W-1:0]) |
+      (wr_data[HOT_INJECT_W-1:0] & wr_mask[HOT_INJECT_W-1:0]);
 
   assign idle = (cq_regs_jobs == '0);
   assign config_open = ~ctrl_q[CTRL_ENABLE] & idle;
@@ -347,6 +393,27 @@ module fsh_cmd_regs
     end
   end
 
+  // Cache injection and counter clears, a new arm wins over a done pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hot_arm_q    <= 1'b0;
+      hot_inject_q <= '0;
+      hot_clear_q  <= '0;
+    end else begin
+      if (wr_hot_inject) begin
+        hot_arm_q           <= hot_inject_next[INJECT_ARM];
+        hot_inject_q.bit0   <= hot_inject_next[INJECT_BIT0+:INJECT_BIT_W];
+        hot_inject_q.bit1   <= hot_inject_next[INJECT_BIT1+:INJECT_BIT_W];
+        hot_inject_q.two    <= hot_inject_next[INJECT_TWO];
+        hot_inject_q.target <= hot_inj_e'(hot_inject_next[HOT_INJECT_TARGET+:2]);
+        hot_inject_q.word   <= hot_inject_next[HOT_INJECT_WORD+:3];
+      end else if (hot_cmd_inject_done) begin
+        hot_arm_q <= 1'b0;
+      end
+      hot_clear_q <= wr_hot_count & HOT_CLEARABLE;
+    end
+  end
+
   // Free-running cycle counter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,6 +441,7 @@ module fsh_cmd_regs
       REG_ID: rd_word = ID_VALUE;
       REG_BUILD0: rd_word = {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)};
       REG_BUILD1: rd_word = {8'(MAX_JOBS), 8'(CQ_DEPTH), 16'(D_MAX)};
+      REG_BUILD2: rd_word = {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)};
       REG_CTRL: rd_word = {{(WORD_W - CTRL_W) {1'b0}}, ctrl_q};
       REG_STATUS: begin
         rd_word[STATUS_IDLE] = idle;
@@ -390,8 +458,8 @@ module fsh_cmd_regs
       REG_CQ_COUNT: rd_word = WORD_W'(cq_regs_count);
       REG_CQ_TAG: rd_word = cq_regs_tag;
       REG_CQ_INFO: begin
-        rd_word[ERR_KINDS-1:0] = cq_regs_errs;
-        rd_word[INFO_FIRST_ERR+:$bits(err_e)] = cq_regs_first_err;
+        rd_word[CQ_ERR_KINDS-1:0] = cq_regs_errs;
+        rd_word[INFO_FIRST_ERR+:CQ_ERR_W] = cq_regs_first_err;
         rd_word[INFO_FEATURE+:FEAT_W] = cq_regs_first_feature;
       end
       REG_CQ_ERR_SAMPLE: rd_word = WORD_W'(cq_regs_first_sample);
@@ -405,8 +473,16 @@ module fsh_cmd_regs
       REG_ECC_UNCORRECTED: rd_word = spad_cmd_ecc_uncorrected;
       REG_CYCLE_LO: rd_word = cycle_lo_q;
       REG_CYCLE_HI: rd_word = cycle_hi_latch_q;
+      REG_HOT_INJECT: rd_word = WORD_W'(hot_inject_word);
       default: rd_word = '0;
     endcase
+
+    // Cache counters, in register order from HOT_LOOKUPS
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      if (rd_addr == REG_HOT_COUNT + AXIL_ADDR_W'(4 * c)) begin
+        rd_word = WORD_W'(hot_cmd_count[c]);
+      end
+    end
 
     // Hide the entry fields of an empty queue
     if (!cq_regs_valid && (rd_addr >= REG_CQ_TAG) && (rd_addr <= REG_CQ_END_HI)) begin
@@ -451,5 +527,9 @@ module fsh_cmd_regs
   assign cmd_spad_inject_bit0 = inject_bit0_q;
   assign cmd_spad_inject_bit1 = inject_bit1_q;
   assign cmd_spad_ecc_clear = ecc_clear_q;
+
+  assign cmd_hot_inject_arm = hot_arm_q;
+  assign cmd_hot_inject = hot_inject_q;
+  assign cmd_hot_count_clear = hot_clear_q;
 
 endmodule

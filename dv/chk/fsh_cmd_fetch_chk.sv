@@ -28,7 +28,8 @@ module fsh_cmd_fetch_chk
     input logic [           1:0] half_busy_q,
     input logic                  ow_push_ready,
     input logic                  idx_push_ready,
-    input logic                  job_rejected
+    input logic                  job_rejected,
+    input logic                  barrier_q
 );
 
   // Loader states as encoded in the fetch pipeline
@@ -49,6 +50,11 @@ module fsh_cmd_fetch_chk
   a_launch_slot_free :
   assert property (launch_take |-> !desc_pending_q[launch_job_q] && !desc_ready_q[launch_job_q])
   else $error("fsh_cmd_fetch_chk: launch into busy job slot %0d", launch_job_q);
+
+  // Descriptor reads go one at a time, because the kind decides whether the next may start
+  a_launch_alone :
+  assert property (launch_take |-> (desc_pending_q == '0) && !barrier_q)
+  else $error("fsh_cmd_fetch_chk: descriptor launched with a read or a pin job outstanding");
 
   // Every response beat is expected
   a_desc_expected :
@@ -101,5 +107,6 @@ bind fsh_cmd_fetch fsh_cmd_fetch_chk #(
     .half_busy_q         (half_busy_q),
     .ow_push_ready       (ow_push_ready),
     .idx_push_ready      (idx_push_ready),
-    .job_rejected        (job_err != ERR_NONE)
+    .job_rejected        (job_err != ERR_NONE),
+    .barrier_q           (barrier_q)
 );

@@ -8,7 +8,10 @@ module tb_cmd
     parameter int IDS_PER_PORT = DEFAULT_IDS_PER_PORT,
     parameter int ARRAY_N      = DEFAULT_ARRAY_N,
     parameter int D_MAX        = DEFAULT_D_MAX,
-    parameter int F_MAX        = DEFAULT_F_MAX
+    parameter int F_MAX        = DEFAULT_F_MAX,
+    parameter int HOT_SETS     = DEFAULT_HOT_SETS,
+    parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
 );
 
   localparam time TIMEOUT = 40ms;
@@ -17,6 +20,7 @@ module tb_cmd
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_BUILD0 = 12'h004;
   localparam logic [11:0] REG_BUILD1 = 12'h008;
+  localparam logic [11:0] REG_BUILD2 = 12'h00C;
   localparam logic [11:0] REG_CTRL = 12'h010;
   localparam logic [11:0] REG_STATUS = 12'h014;
   localparam logic [11:0] REG_RING_BASE_LO = 12'h020;
@@ -39,6 +43,8 @@ module tb_cmd
   localparam logic [11:0] REG_ECC_UNCORRECTED = 12'h078;
   localparam logic [11:0] REG_CYCLE_LO = 12'h080;
   localparam logic [11:0] REG_CYCLE_HI = 12'h084;
+  localparam logic [11:0] REG_HOT_LOOKUPS = 12'h090;
+  localparam logic [11:0] REG_HOT_INJECT = 12'h0AC;
 
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_STOP = 32'h2;
@@ -84,8 +90,17 @@ module tb_cmd
     F_TABLE_READ_INVALID,
     F_LIMITS,
     F_SMALLEST,
+    F_KIND_4,
+    F_KIND_255,
+    F_LIST_BATCH_ZERO,
+    F_LIST_ALIGN,
+    F_LIST_HIGH,
+    F_UNPIN_ALL_ODD,
     F_KINDS
   } fault_e;
+
+  // Counters that a write clears, by hot_cnt_e position
+  localparam bit CLEARABLE[HOT_COUNTERS] = '{1, 1, 0, 0, 1, 1, 1};
 
   // Clock, reset and the cycle counter copy
   logic clk = 1'b0;
@@ -106,67 +121,85 @@ module tb_cmd
   end
 
   // Register slave
-  logic                    s_axil_awvalid = 1'b0;
-  logic                    s_axil_awready;
-  logic   [          11:0] s_axil_awaddr = '0;
-  logic                    s_axil_wvalid = 1'b0;
-  logic                    s_axil_wready;
-  logic   [          31:0] s_axil_wdata = '0;
-  logic   [           3:0] s_axil_wstrb = '0;
-  logic                    s_axil_bvalid;
-  logic                    s_axil_bready = 1'b0;
-  logic   [           1:0] s_axil_bresp;
-  logic                    s_axil_arvalid = 1'b0;
-  logic                    s_axil_arready;
-  logic   [          11:0] s_axil_araddr = '0;
-  logic                    s_axil_rvalid;
-  logic                    s_axil_rready = 1'b0;
-  logic   [          31:0] s_axil_rdata;
-  logic   [           1:0] s_axil_rresp;
-  logic                    irq;
+  logic                                              s_axil_awvalid = 1'b0;
+  logic                                              s_axil_awready;
+  logic        [            11:0]                    s_axil_awaddr = '0;
+  logic                                              s_axil_wvalid = 1'b0;
+  logic                                              s_axil_wready;
+  logic        [            31:0]                    s_axil_wdata = '0;
+  logic        [             3:0]                    s_axil_wstrb = '0;
+  logic                                              s_axil_bvalid;
+  logic                                              s_axil_bready = 1'b0;
+  logic        [             1:0]                    s_axil_bresp;
+  logic                                              s_axil_arvalid = 1'b0;
+  logic                                              s_axil_arready;
+  logic        [            11:0]                    s_axil_araddr = '0;
+  logic                                              s_axil_rvalid;
+  logic                                              s_axil_rready = 1'b0;
+  logic        [            31:0]                    s_axil_rdata;
+  logic        [             1:0]                    s_axil_rresp;
+  logic                                              irq;
 
   // Unit interfaces
-  logic                    creq_valid;
-  logic                    creq_ready;
-  creq_t                   creq;
-  logic                    ar_valid;
-  logic   [CTRL_TAG_W-1:0] ar_tag;
-  logic                    resp_valid;
-  cresp_t                  resp;
-  logic                    idx_job_valid;
-  logic                    idx_job_ready;
-  job_t                    idx_job;
-  logic                    table_we;
-  logic                    table_half;
-  logic   [   TABLE_W-1:0] table_index;
-  table_t                  table_entry;
-  logic   [           1:0] half_free;
-  logic                    ow_job_valid;
-  logic                    ow_job_ready;
-  job_t                    ow_job;
-  logic                    end_valid;
-  jend_t                   end_token;
-  logic   [   STAMP_W-1:0] cmd_cycle;
+  logic                                              creq_valid;
+  logic                                              creq_ready;
+  creq_t                                             creq;
+  logic                                              ar_valid;
+  logic        [  CTRL_TAG_W-1:0]                    ar_tag;
+  logic                                              resp_valid;
+  cresp_t                                            resp;
+  logic                                              idx_job_valid;
+  logic                                              idx_job_ready;
+  job_t                                              idx_job;
+  logic                                              table_we;
+  logic                                              table_half;
+  logic        [     TABLE_W-1:0]                    table_index;
+  table_t                                            table_entry;
+  logic        [             1:0]                    half_free;
+  logic                                              ow_job_valid;
+  logic                                              ow_job_ready;
+  job_t                                              ow_job;
+  logic                                              end_valid;
+  jend_t                                             end_token;
+  logic        [     STAMP_W-1:0]                    cmd_cycle;
 
   // Scratchpad side
-  logic                    inject_arm;
-  logic                    inject_two;
-  logic   [           6:0] inject_bit0;
-  logic   [           6:0] inject_bit1;
-  logic                    inject_done = 1'b0;
-  logic   [          31:0] ecc_corrected = '0;
-  logic   [          31:0] ecc_uncorrected = '0;
-  logic   [           1:0] ecc_clear;
-  logic                    rob_stray = 1'b0;
-  logic                    ow_stray = 1'b0;
-  int                      clear_pulses          [2];
+  logic                                              inject_arm;
+  logic                                              inject_two;
+  logic        [             6:0]                    inject_bit0;
+  logic        [             6:0]                    inject_bit1;
+  logic                                              inject_done = 1'b0;
+  logic        [            31:0]                    ecc_corrected = '0;
+  logic        [            31:0]                    ecc_uncorrected = '0;
+  logic        [             1:0]                    ecc_clear;
+  logic                                              rob_stray = 1'b0;
+  logic                                              ow_stray = 1'b0;
+  int                                                clear_pulses           [2];
+
+  // Hot-row cache side
+  logic                                              hot_job_valid;
+  logic                                              hot_job_ready;
+  hotjob_t                                           hot_job;
+  logic                                              hot_end_valid;
+  hotend_t                                           hot_end;
+  logic                                              hot_creq_valid;
+  logic                                              hot_creq_ready;
+  creq_t                                             hot_creq;
+  logic        [HOT_COUNTERS-1:0][HOT_COUNTER_W-1:0] hot_count;
+  logic        [HOT_COUNTERS-1:0]                    hot_count_clear;
+  logic                                              hot_inject_arm;
+  hot_inject_t                                       hot_inject;
+  logic                                              hot_inject_done = 1'b0;
 
   fsh_cmd #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
       .IDS_PER_PORT(IDS_PER_PORT),
       .ARRAY_N     (ARRAY_N),
       .D_MAX       (D_MAX),
-      .F_MAX       (F_MAX)
+      .F_MAX       (F_MAX),
+      .HOT_SETS    (HOT_SETS),
+      .HOT_WAYS    (HOT_WAYS),
+      .HOT_BEATS   (HOT_BEATS)
   ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -219,6 +252,19 @@ module tb_cmd
       .spad_cmd_ecc_corrected  (ecc_corrected),
       .spad_cmd_ecc_uncorrected(ecc_uncorrected),
       .cmd_spad_ecc_clear      (ecc_clear),
+      .cmd_hot_job_valid       (hot_job_valid),
+      .hot_cmd_job_ready       (hot_job_ready),
+      .cmd_hot_job             (hot_job),
+      .hot_cmd_end_valid       (hot_end_valid),
+      .hot_cmd_end             (hot_end),
+      .hot_cmd_creq_valid      (hot_creq_valid),
+      .cmd_hot_creq_ready      (hot_creq_ready),
+      .hot_cmd_creq            (hot_creq),
+      .hot_cmd_count           (hot_count),
+      .cmd_hot_count_clear     (hot_count_clear),
+      .cmd_hot_inject_arm      (hot_inject_arm),
+      .cmd_hot_inject          (hot_inject),
+      .hot_cmd_inject_done     (hot_inject_done),
       .rob_cmd_stray           (rob_stray),
       .ow_cmd_stray            (ow_stray)
   );
@@ -259,6 +305,24 @@ module tb_cmd
       .cycle    (cmd_cycle)
   );
 
+  tb_cmd_hot u_hot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (hot_job_valid),
+      .job_ready  (hot_job_ready),
+      .job        (hot_job),
+      .end_valid  (hot_end_valid),
+      .end_token  (hot_end),
+      .creq_valid (hot_creq_valid),
+      .creq_ready (hot_creq_ready),
+      .creq       (hot_creq),
+      .resp_valid (resp_valid),
+      .resp       (resp),
+      .cycle      (cmd_cycle),
+      .count      (hot_count),
+      .count_clear(hot_count_clear)
+  );
+
   // Cycle counter seen by the output writer
   always @(posedge clk) begin
     if (rst_n) begin
@@ -287,6 +351,7 @@ module tb_cmd
   // Register access, one master at a time
   bit   axil_busy = 0;
   u64_t last_ar_cycle;
+  u64_t last_wr_cycle;
 
   task automatic axil_lock();
     while (axil_busy) @(negedge clk);
@@ -323,6 +388,7 @@ module tb_cmd
       // A pop takes effect when the write is accepted, before its response
       if (aw_done && w_done && !accepted) begin
         accepted = 1;
+        last_wr_cycle = tb_cycle;
         if ({addr[11:2], 2'b00} == REG_CQ_POP) popped_count++;
       end
       @(negedge clk);
@@ -429,7 +495,8 @@ module tb_cmd
     j.desc.tag = $urandom;
     j.desc.batch = 16'($urandom_range(65535, 1));
     j.desc.tables = 8'(tables);
-    j.desc.flags = {2'b00, 4'($urandom), mode};
+    j.desc.flags = {1'b0, 5'($urandom), mode};
+    j.desc.kind = 8'd0;
     j.desc.dim = 16'(16 * $urandom_range(D_MAX / 16, 1));
     j.desc.dense_addr = rand_addr();
     j.desc.out_addr = rand_addr();
@@ -448,9 +515,27 @@ module tb_cmd
     return j;
   endfunction
 
+  // Turn a job into a pin or unpin job with its own list area
+  function automatic void make_barrier(job_c j, int kind);
+    j.entries.delete();
+    j.desc.kind = 8'(kind);
+    case ($urandom_range(
+        3
+    ))
+      0: j.desc.batch = 16'($urandom_range(65535, 1));
+      1: j.desc.batch = 16'($urandom_range(4, 1));
+      default: j.desc.batch = 16'($urandom_range(96, 1));
+    endcase
+    j.desc.table_addr = alloc_table(hot_max_lines) << 6;
+    if (kind == 3 && $urandom_range(1) == 0) begin
+      j.desc.batch = 16'($urandom);
+      j.desc.table_addr = {$urandom, $urandom};
+    end
+  endfunction
+
   // Break exactly one rule, or none
   function automatic void apply_fault(job_c j, fault_e kind);
-    int t = $urandom_range(j.entries.size() - 1);
+    int t = (j.entries.size() == 0) ? 0 : $urandom_range(j.entries.size() - 1);
     case (kind)
       F_BATCH_ZERO: j.desc.batch = 0;
       F_TABLES_ZERO: j.desc.tables = 0;
@@ -461,7 +546,7 @@ module tb_cmd
       F_DIM_ODD: j.desc.dim = j.desc.dim - 8;
       F_DIM_OVER: j.desc.dim = 16'(D_MAX + 16);
       F_MODE_3: j.desc.flags[1:0] = 2'd3;
-      F_FLAG_6: j.desc.flags[6] = 1'b1;
+      F_FLAG_6: j.desc.flags[7:6] = 2'b01;
       F_FLAG_7: j.desc.flags[7] = 1'b1;
       F_DENSE_ALIGN: j.desc.dense_addr[5:0] = 6'($urandom_range(63, 1));
       F_DENSE_HIGH: j.desc.dense_addr[48+$urandom_range(15)] = 1'b1;
@@ -508,6 +593,25 @@ module tb_cmd
         j.desc.batch = 16'd1;
         j.desc.dim   = 16'd16;
         foreach (j.entries[i]) j.entries[i].dim = 16'd16;
+      end
+      F_KIND_4: j.desc.kind = 8'd4;
+      F_KIND_255: j.desc.kind = 8'hFF;
+      F_LIST_BATCH_ZERO: begin
+        make_barrier(j, $urandom_range(2, 1));
+        j.desc.batch = 0;
+      end
+      F_LIST_ALIGN: begin
+        make_barrier(j, $urandom_range(2, 1));
+        j.desc.table_addr[5:0] = 6'($urandom_range(63, 1));
+      end
+      F_LIST_HIGH: begin
+        make_barrier(j, $urandom_range(2, 1));
+        j.desc.table_addr[48+$urandom_range(15)] = 1'b1;
+      end
+      F_UNPIN_ALL_ODD: begin
+        make_barrier(j, 3);
+        j.desc.batch = 0;
+        j.desc.table_addr = 64'hFFFF_0000_0000_0021;
       end
       default: ;
     endcase
@@ -564,15 +668,35 @@ module tb_cmd
     end
     exp = cq_q[0];
     rd_check(REG_CQ_TAG, exp.tag, $sformatf("job %0d tag", exp.id));
-    rd_check(REG_CQ_INFO, {
-             10'b0, exp.jend.first_feature, 5'b0, exp.jend.first_err, 1'b0, exp.jend.errs},
+    rd_check(REG_CQ_INFO, {10'b0, exp.cq_first_feature, 4'b0, exp.cq_first_err, exp.cq_errs},
              $sformatf("job %0d info", exp.id));
-    rd_check(REG_CQ_ERR_SAMPLE, 32'(exp.jend.first_sample), $sformatf("job %0d sample", exp.id));
-    rd_check(REG_CQ_POISONED, exp.jend.poisoned, $sformatf("job %0d poisoned", exp.id));
+    rd_check(REG_CQ_ERR_SAMPLE, 32'(exp.cq_first_sample), $sformatf("job %0d sample", exp.id));
+    rd_check(REG_CQ_POISONED, exp.cq_poisoned, $sformatf("job %0d poisoned", exp.id));
     rd_check(REG_CQ_START_LO, exp.start_stamp[31:0], $sformatf("job %0d start", exp.id));
     rd_check(REG_CQ_START_HI, exp.start_stamp[63:32], $sformatf("job %0d start", exp.id));
-    rd_check(REG_CQ_END_LO, exp.jend.end_stamp[31:0], $sformatf("job %0d end", exp.id));
-    rd_check(REG_CQ_END_HI, exp.jend.end_stamp[63:32], $sformatf("job %0d end", exp.id));
+    if (exp.cq_end_open) begin
+      // A job without writes ends between its start, the previous end and its entry
+      logic [31:0] end_lo;
+      logic [31:0] end_hi;
+      u64_t end_stamp;
+      rd(REG_CQ_END_LO, end_lo);
+      rd(REG_CQ_END_HI, end_hi);
+      end_stamp = {end_hi, end_lo};
+      check(
+          (end_stamp >= exp.start_stamp) && (end_stamp >= exp.cq_end_stamp) &&
+                (end_stamp <= last_ar_cycle),
+          $sformatf(
+          "job %0d end %0d outside start %0d, previous end %0d and entry read %0d",
+          exp.id,
+          end_stamp,
+          exp.start_stamp,
+          exp.cq_end_stamp,
+          last_ar_cycle
+          ));
+    end else begin
+      rd_check(REG_CQ_END_LO, exp.cq_end_stamp[31:0], $sformatf("job %0d end", exp.id));
+      rd_check(REG_CQ_END_HI, exp.cq_end_stamp[63:32], $sformatf("job %0d end", exp.id));
+    end
     wr(REG_CQ_POP, $urandom, 4'($urandom));
     void'(cq_q.pop_front());
     popped = 1;
@@ -665,6 +789,10 @@ module tb_cmd
     ow_ready_pct = $urandom_range(100, 10);
     ow_end_min = 0;
     ow_end_max = $urandom_range(200, 0);
+    hot_ready_pct = $urandom_range(100, 10);
+    hot_creq_pct = $urandom_range(100, 20);
+    hot_end_min = 0;
+    hot_end_max = $urandom_range(100, 0);
   endtask
 
   task automatic set_knobs_fast();
@@ -681,6 +809,10 @@ module tb_cmd
     ow_ready_pct = 100;
     ow_end_min = 0;
     ow_end_max = 10;
+    hot_ready_pct = 100;
+    hot_creq_pct = 100;
+    hot_end_min = 0;
+    hot_end_max = 10;
   endtask
 
   // Reset values of every register
@@ -689,6 +821,7 @@ module tb_cmd
     rd_check(REG_ID, 32'h4653_4801, what);
     rd_check(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, what);
     rd_check(REG_BUILD1, {8'd4, 8'd16, 16'(D_MAX)}, what);
+    rd_check(REG_BUILD2, {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)}, what);
     rd_check(REG_CTRL, 0, what);
     rd_check(REG_STATUS, 32'h1, what);
     rd_check(REG_RING_BASE_LO, 0, what);
@@ -700,6 +833,12 @@ module tb_cmd
     rd_check(REG_ECC_INJECT, 0, what);
     rd_check(REG_ECC_CORRECTED, ecc_corrected, what);
     rd_check(REG_ECC_UNCORRECTED, ecc_uncorrected, what);
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      rd_check(REG_HOT_LOOKUPS + 12'(4 * c), 0, what);
+    end
+    rd_check(REG_HOT_INJECT, 0, what);
+    check(!hot_inject_arm && (hot_inject == '0) && (hot_count_clear == '0), $sformatf(
+          "%s: cache injection or clear outputs set", what));
     rd_check(REG_CYCLE_HI, 0, what);
     rd(REG_CYCLE_LO, data);
     check(data == last_ar_cycle[31:0], $sformatf(
@@ -751,8 +890,9 @@ module tb_cmd
 
   // Register read and write behaviour
   task automatic test_registers();
-    logic [11:0] unmapped[8] = '{
-        12'h00C,
+    logic [11:0] unmapped[9] = '{
+        12'h08C,
+        12'h0B0,
         12'h018,
         12'h034,
         12'h068,
@@ -786,6 +926,7 @@ module tb_cmd
     wr(REG_ID, 32'h0);
     wr(REG_BUILD0, 32'h0);
     wr(REG_BUILD1, 32'h0);
+    wr(REG_BUILD2, 32'h0);
     wr(REG_RING_HEAD, 32'h5);
     wr(REG_CQ_COUNT, 32'h5);
     wr(REG_CQ_TAG, 32'h5);
@@ -795,6 +936,7 @@ module tb_cmd
     rd_check(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)},
              "BUILD0 after write");
     rd_check(REG_BUILD1, {8'd4, 8'd16, 16'(D_MAX)}, "BUILD1 after write");
+    rd_check(REG_BUILD2, {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)}, "BUILD2 after write");
     rd_check(REG_RING_HEAD, 0, "RING_HEAD after write");
     rd_check(REG_CQ_COUNT, 0, "CQ_COUNT after write");
     rd_check(REG_STATUS, 32'h1, "STATUS after write");
@@ -937,7 +1079,7 @@ module tb_cmd
         submit(j, kind);
         if (rep == 0) begin
           check(
-              (kind == F_WEIGHT_BAD_SUM || kind == F_LIMITS || kind == F_SMALLEST) ?
+              (kind inside {F_WEIGHT_BAD_SUM, F_LIMITS, F_SMALLEST, F_FLAG_6, F_UNPIN_ALL_ODD}) ?
                 !j.rejected : j.rejected,
               $sformatf("model outcome for fault %s", kind.name()));
         end
@@ -1172,7 +1314,19 @@ module tb_cmd
     for (int i = 0; i < jobs; i++) begin
       job_c   j = new_job(F_MAX - 1);
       fault_e kind = F_NONE;
-      if ($urandom_range(3) == 0) kind = fault_e'($urandom_range(int'(F_KINDS) - 1, 1));
+      if ($urandom_range(9) == 0) begin
+        fault_e barrier_faults[5] = '{
+            F_LIST_BATCH_ZERO,
+            F_LIST_ALIGN,
+            F_LIST_HIGH,
+            F_UNPIN_ALL_ODD,
+            F_DESC_READ
+        };
+        make_barrier(j, $urandom_range(3, 1));
+        if ($urandom_range(3) == 0) kind = barrier_faults[$urandom_range(4)];
+      end else if ($urandom_range(3) == 0) begin
+        kind = fault_e'($urandom_range(int'(F_KINDS) - 1, 1));
+      end
       apply_fault(j, kind);
       submit(j, kind);
       if ($urandom_range(3) == 0 || i == jobs - 1) doorbell();
@@ -1197,7 +1351,11 @@ module tb_cmd
     check(fetched_count > ended_count, "no job in flight at the reset");
     wait_cycles($urandom_range(20, 0));
 
-    // Hold a read during reset, which must not be accepted
+    reset_with_held_read("mid-traffic reset");
+  endtask
+
+  // Reset while a read is held, which must not be accepted, then access in the first cycle
+  task automatic reset_with_held_read(input string what);
     axil_lock();
     #2;
     rst_raw_n = 1'b0;
@@ -1207,15 +1365,294 @@ module tb_cmd
     repeat (5) begin
       @(posedge clk);
       check(!s_axil_arready && !s_axil_awready && !s_axil_wready, "ready during reset");
+      check(!hot_job_valid && !hot_creq_ready, "pin job or fill read ready during reset");
     end
     @(negedge clk);
     s_axil_arvalid = 0;
     axil_busy = 0;
     #2;
     rst_raw_n = 1'b1;
-    first_cycle_access("mid-traffic reset");
-    test_reset_values("after mid-traffic reset");
-    check((fetch_q.size() == 0) && (cq_q.size() == 0), "model not reset");
+    first_cycle_access(what);
+    test_reset_values({"after ", what});
+    check((fetch_q.size() == 0) && (cq_q.size() == 0) && (hot_q.size() == 0), "model not reset");
+  endtask
+
+  // Cache counters, their clears and the cache injection register
+  task automatic hot_count_check(input int c, input string what);
+    logic [31:0] data;
+    rd(REG_HOT_LOOKUPS + 12'(4 * c), data);
+    check(data == u_hot.history[c][last_ar_cycle%64], $sformatf(
+          "%s: counter %0d read %h, stand-in held %h at the read",
+          what,
+          c,
+          data,
+          u_hot.history[c][last_ar_cycle%64]
+          ));
+  endtask
+
+  task automatic wr_inject_with_done(input logic [31:0] data);
+    axil_lock();
+    @(negedge clk);
+    s_axil_awvalid  = 1;
+    s_axil_awaddr   = REG_HOT_INJECT;
+    s_axil_wvalid   = 1;
+    s_axil_wdata    = data;
+    s_axil_wstrb    = 4'hF;
+    s_axil_bready   = 1;
+    hot_inject_done = 1;
+    @(posedge clk);
+    check(s_axil_awready && s_axil_wready && !s_axil_bvalid, "idle slave not ready for HOT_INJECT");
+    @(negedge clk);
+    s_axil_awvalid  = 0;
+    s_axil_wvalid   = 0;
+    hot_inject_done = 0;
+    while (!s_axil_bvalid) @(negedge clk);
+    @(negedge clk);
+    s_axil_bready = 0;
+    axil_busy = 0;
+  endtask
+
+  task automatic test_hot_registers();
+    int pulses_before[HOT_COUNTERS];
+    hot_inject_t expected;
+    $display("cmd: cache counters and HOT_INJECT");
+
+    // Reads of every counter in hot_cnt_e order
+    @(negedge clk);
+    for (int c = 0; c < HOT_COUNTERS; c++) u_hot.counter[c] = $urandom;
+    wait_cycles(2);
+    for (int c = 0; c < HOT_COUNTERS; c++) hot_count_check(c, "counter read");
+
+    // A write clears exactly the counters that are not levels
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      foreach (pulses_before[i]) pulses_before[i] = u_hot.clear_pulses[i];
+      wr(REG_HOT_LOOKUPS + 12'(4 * c), $urandom, 4'($urandom));
+      wait_cycles(3);
+      if (CLEARABLE[c]) begin
+        check(u_hot.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
+              "counter %0d clear pulse in cycle %0d for a write taken in cycle %0d",
+              c,
+              u_hot.last_clear_cycle[c],
+              last_wr_cycle
+              ));
+      end
+      for (int i = 0; i < HOT_COUNTERS; i++) begin
+        check(u_hot.clear_pulses[i] - pulses_before[i] == ((i == c && CLEARABLE[c]) ? 1 : 0),
+              $sformatf(
+              "counter %0d got %0d clear pulses from a write to counter %0d",
+              i,
+              u_hot.clear_pulses[i] - pulses_before[i],
+              c
+              ));
+      end
+      hot_count_check(c, "counter after its write");
+      if (CLEARABLE[c]) check(u_hot.counter[c] == 0, $sformatf("counter %0d not cleared", c));
+    end
+
+    // Counting every cycle, the clear wins in its own cycle
+    @(negedge clk);
+    for (int c = 0; c < HOT_COUNTERS; c++) u_hot.counter[c] = 32'(1000 * c);
+    u_hot.count_increment = 1;
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      if (!CLEARABLE[c]) continue;
+      wr(REG_HOT_LOOKUPS + 12'(4 * c), 0);
+      hot_count_check(c, "counter counting after its clear");
+      check(u_hot.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_hot.last_clear_cycle[c]),
+            $sformatf(
+            "counter %0d read %0d cycles after its clear holds %0d",
+            c,
+            last_ar_cycle - u_hot.last_clear_cycle[c],
+            u_hot.history[c][last_ar_cycle%64]
+            ));
+    end
+    @(negedge clk);
+    u_hot.counter[HOT_CNT_HITS] = 32'hFFFF_FFFE;
+    wait_cycles(4);
+    hot_count_check(HOT_CNT_HITS, "saturated counter");
+    check(u_hot.counter[HOT_CNT_HITS] == 32'hFFFF_FFFF, "stand-in counter did not saturate");
+    u_hot.count_increment = 0;
+    wr(REG_HOT_LOOKUPS + 12'(4 * HOT_CNT_HITS), 0);
+    @(negedge clk);
+    for (int c = 0; c < HOT_COUNTERS; c++) u_hot.counter[c] = '0;
+
+    // Every field of HOT_INJECT, with the gaps reading zero
+    wr(REG_HOT_INJECT, 32'hFFFF_FFFF);
+    rd_check(REG_HOT_INJECT, 32'h007F_7F7F, "HOT_INJECT every field");
+    expected = '{word: 3'd7, target: hot_inj_e'(2'd3), two: 1'b1, bit1: 7'h7F, bit0: 7'h7F};
+    check(hot_inject_arm && (hot_inject == expected), "cache injection outputs");
+    wr(REG_HOT_INJECT, 32'h0025_4A13);
+    rd_check(REG_HOT_INJECT, 32'h0025_4A13, "HOT_INJECT fields");
+    expected = '{word: 3'd2, target: HOT_INJ_SIDE, two: 1'b0, bit1: 7'h4A, bit0: 7'h13};
+    check(hot_inject_arm && (hot_inject == expected), "cache injection outputs after a write");
+
+    // The flip clears ARM and nothing else
+    @(negedge clk);
+    hot_inject_done = 1;
+    @(negedge clk);
+    hot_inject_done = 0;
+    rd_check(REG_HOT_INJECT, 32'h0024_4A13, "ARM cleared by the flip");
+    check(!hot_inject_arm && (hot_inject == expected), "cache injection outputs after the flip");
+    wr(REG_HOT_INJECT, 32'h0001_0000, 4'b0100);
+    rd_check(REG_HOT_INJECT, 32'h0001_4A13, "HOT_INJECT byte strobe");
+    expected = '{word: 3'd0, target: HOT_INJ_DATA, two: 1'b0, bit1: 7'h4A, bit0: 7'h13};
+    check(hot_inject_arm && (hot_inject == expected),
+          "cache injection outputs after the strobed write");
+
+    // A write in the cycle of the flip wins, whether it sets ARM or not
+    wr(REG_HOT_INJECT, 32'h0000_0000);
+    wr_inject_with_done(32'h0049_0305);
+    rd_check(REG_HOT_INJECT, 32'h0049_0305, "write wins over the flip");
+    check(hot_inject_arm, "arm output after the write met the flip");
+    wr_inject_with_done(32'h0048_0305);
+    rd_check(REG_HOT_INJECT, 32'h0048_0305, "disarming write with the flip");
+    check(!hot_inject_arm, "arm output after a disarming write met the flip");
+    wr(REG_HOT_INJECT, 32'h0001_0000);
+    @(negedge clk);
+    hot_inject_done = 1;
+    @(negedge clk);
+    hot_inject_done = 0;
+    rd_check(REG_HOT_INJECT, 32'h0000_0000, "ARM cleared after a plain arm");
+    check(!hot_inject_arm, "arm output after the flip");
+  endtask
+
+  // Pin and unpin jobs between gather jobs that drain slowly
+  task automatic test_barriers();
+    int kinds[10] = '{0, 0, 1, 0, 2, 0, 3, 0, 1, 0};
+    $display("cmd: pin and unpin jobs between gather jobs");
+    set_knobs_fast();
+    ow_end_min = 100;
+    ow_end_max = 250;
+    hot_creq_pct = 60;
+    creq_ready_pct = 70;
+    hot_end_max = 60;
+    configure_ring(64'h0000_0000_0D00_0000, 24);
+    popper_on = 1;
+    for (int rep = 0; rep < 3; rep++) begin
+      foreach (kinds[i]) begin
+        job_c j = new_job(6);
+        if (kinds[i] != 0) make_barrier(j, kinds[i]);
+        submit(j);
+      end
+      doorbell();
+      drain("pin and unpin jobs");
+    end
+
+    // Rejected pin and unpin jobs, rejected kinds and both flags behind slow gathers
+    begin
+      fault_e faults[7] = '{
+          F_LIST_BATCH_ZERO,
+          F_LIST_ALIGN,
+          F_LIST_HIGH,
+          F_KIND_4,
+          F_KIND_255,
+          F_FLAG_7,
+          F_FLAG_6
+      };
+      foreach (faults[i]) begin
+        job_c j = new_job(4);
+        submit(new_job(4));
+        apply_fault(j, faults[i]);
+        submit(j);
+        if (faults[i] inside {F_KIND_4, F_KIND_255}) begin
+          check(j.rejected && !j.barrier && (j.err == ERR_DESC_INVALID), $sformatf(
+                "model outcome for %s", faults[i].name()));
+          cov_kind_rejected++;
+        end
+      end
+      submit(new_job(4));
+      doorbell();
+      drain("rejected pin and unpin jobs");
+    end
+    popper_stop();
+    set_knobs_fast();
+  endtask
+
+  // STOP before and after a pin job is fetched
+  task automatic test_hot_stop();
+    int started;
+    logic [31:0] status;
+    job_c pin;
+    $display("cmd: STOP with a pin job");
+    set_knobs_fast();
+    configure_ring(64'h0000_0000_0E00_0000, 12);
+    wr(REG_CTRL, CTRL_ENABLE | CTRL_STOP);
+    started = fetched_count;
+    pin = new_job(4);
+    make_barrier(pin, 1);
+    submit(pin);
+    submit(new_job(4));
+    doorbell();
+    wait_cycles(300);
+    check(fetched_count == started, "descriptor fetched while STOP set");
+    rd_check(REG_STATUS, 32'h1, "idle with a pin job queued under STOP");
+    popper_on = 1;
+    wr(REG_CTRL, CTRL_ENABLE);
+    drain("pin job after STOP cleared");
+    popper_stop();
+
+    // STOP while the pin job waits behind gathers, then while it runs
+    ow_end_min  = 200;
+    ow_end_max  = 300;
+    hot_end_min = 600;
+    hot_end_max = 700;
+    submit(new_job(4));
+    submit(new_job(4));
+    pin = new_job(4);
+    make_barrier(pin, 2);
+    submit(pin);
+    submit(new_job(4));
+    doorbell();
+    while (!barrier_in_flight) @(negedge clk);
+    wr(REG_CTRL, CTRL_ENABLE | CTRL_STOP);
+    started = fetched_count;
+    while (!hot_running) @(negedge clk);
+    rd(REG_STATUS, status);
+    check(status == 32'h10, $sformatf("STATUS %h while the unpin job runs alone", status));
+    wait_cycles(900);
+    check(fetched_count == started, "descriptor fetched under STOP after the unpin job");
+    check(cq_q.size() == 3, $sformatf("%0d entries after the unpin job under STOP", cq_q.size()));
+    rd_check(REG_STATUS, 32'h1, "idle after the unpin job under STOP");
+    popper_on = 1;
+    wr(REG_CTRL, CTRL_ENABLE);
+    drain("after STOP with an unpin job");
+    popper_stop();
+    set_knobs_fast();
+  endtask
+
+  // Reset while the fill engine has the control read channel
+  task automatic test_reset_mid_pin();
+    job_c pin;
+    $display("cmd: reset in mid-pin");
+    set_knobs_random();
+    hot_end_min = 2000;
+    hot_end_max = 3000;
+    configure_ring(64'h0000_0000_0F00_0000, 16);
+    popper_on = 1;
+    submit(new_job(4));
+    pin = new_job(4);
+    make_barrier(pin, 1);
+    pin.desc.batch = 16'd200;
+    submit(pin);
+    for (int i = 0; i < 4; i++) submit(new_job(4));
+    doorbell();
+    while (!hot_running) @(negedge clk);
+    wait_cycles($urandom_range(40, 0));
+    popper_stop();
+    reset_with_held_read("mid-pin reset");
+    check(!hot_running && !barrier_in_flight, "stand-in still running after reset");
+
+    // Pin and gather jobs run again after the reset
+    set_knobs_random();
+    configure_ring(64'h0000_0000_0F80_0000, 16);
+    popper_on = 1;
+    for (int i = 0; i < 12; i++) begin
+      job_c j = new_job(4);
+      if (i % 3 == 1) make_barrier(j, $urandom_range(3, 1));
+      submit(j);
+    end
+    doorbell();
+    drain("after mid-pin reset");
+    popper_stop();
   endtask
 
   initial begin
@@ -1239,8 +1676,12 @@ module tb_cmd
     test_irq();
     test_cycle();
     test_ecc_stray();
+    test_hot_registers();
+    test_barriers();
+    test_hot_stop();
     test_random("random jobs", 1500);
     test_reset_mid_traffic();
+    test_reset_mid_pin();
     test_random("random jobs after reset", 500);
 
     // Every interesting case was reached
@@ -1256,6 +1697,18 @@ module tb_cmd
     check(cov_noise > 0, "no beat of another requester");
     check(cov_half[0] > 0 && cov_half[1] > 0, "a table RAM half never written");
     check(cov_end_back_to_back > 0, "no back-to-back job ends");
+    $display(
+        "cmd: coverage: %0d/%0d/%0d pin, unpin and unpin-all jobs, %0d rejected, %0d fetched behind gathers",
+        cov_hot_jobs[0], cov_hot_jobs[1], cov_hot_jobs[2], cov_bar_rejected, cov_bar_behind);
+    $display("cmd: coverage: %0d fill engine reads, %0d stalled offers, %0d rejected kinds",
+             cov_hot_reads, cov_hot_creq_stall, cov_kind_rejected);
+    check(cov_hot_jobs[0] > 0 && cov_hot_jobs[1] > 0 && cov_hot_jobs[2] > 0,
+          "a pin or unpin kind never reached the fill engine");
+    check(cov_bar_rejected > 0, "no rejected pin or unpin job");
+    check(cov_bar_behind > 0, "no pin or unpin job fetched while gather jobs drained");
+    check(cov_hot_reads > 0, "no fill engine read");
+    check(cov_hot_creq_stall > 0, "no stalled fill engine read");
+    check(cov_kind_rejected > 0, "no descriptor kind above 3");
 
     $display("cmd: %0d checks, %0d errors", checks, errors);
     if (errors != 0) begin

@@ -65,7 +65,8 @@ module tb_cmd_creq
       check((line % 64) + u64_t'(creq.len) < 64, $sformatf(
             "control read %h of %0d beats crosses 4 KB", creq.addr, int'(creq.len) + 1));
       r.tag = creq.tag;
-      r.table_read = !((line >= ring_first_line) && (line < ring_first_line + u64_t'(ring_lines)));
+      r.table_read = !hot_running &&
+          !((line >= ring_first_line) && (line < ring_first_line + u64_t'(ring_lines)));
       r.beats = int'(creq.len) + 1;
       r.sent = 0;
       for (int b = 0; b < r.beats && b < CTRL_MAX_BEATS; b++) begin
@@ -79,11 +80,22 @@ module tb_cmd_creq
       foreach (ar_wait[i]) if (ar_wait[i].table_read) table_busy++;
       desc_job = null;
 
-      if ((line >= ring_first_line) && (line < ring_first_line + u64_t'(ring_lines))) begin
+      if (hot_running) begin
+        // Fill engine read passed through unchanged
+        hot_reads_seen++;
+        check(hot_offer_valid && (creq == hot_offer), $sformatf(
+              "control read %h tag %0d len %0d while a pin job runs is not the fill engine's",
+              creq.addr,
+              creq.tag,
+              creq.len
+              ));
+      end else if ((line >= ring_first_line) && (line < ring_first_line + u64_t'(ring_lines))) begin
         // Descriptor read
         job_c job;
         if (table_busy > 0) cov_desc_overlap++;
         check(creq.len == 0, $sformatf("descriptor read of %0d beats", int'(creq.len) + 1));
+        check(!barrier_in_flight, $sformatf(
+              "descriptor read %h while a pin or unpin job is in flight", creq.addr));
         if (fetch_q.size() == 0) begin
           fail($sformatf("descriptor read %h with no job in the ring", creq.addr));
         end else begin
@@ -96,10 +108,18 @@ module tb_cmd_creq
                 ));
           desc_job = job;
           job.slot = fetched_count % MAX_JOBS;
+          job.ordinal = fetched_count;
           job.fetched = 1;
+          if (job.barrier) begin
+            if (fetched_count > ended_count) cov_bar_behind++;
+            barrier_in_flight = 1;
+            if (job.rejected) bar_reject_q.push_back(job);
+            else hot_q.push_back(job);
+          end else begin
+            ow_q.push_back(job);
+            if (!job.rejected) idx_q.push_back(job);
+          end
           fetched_count++;
-          ow_q.push_back(job);
-          if (!job.rejected) idx_q.push_back(job);
           check(fetched_count - ended_count <= MAX_JOBS, $sformatf(
                 "%0d jobs in flight", fetched_count - ended_count));
           check(fetched_count - popped_count <= CQ_DEPTH, $sformatf(

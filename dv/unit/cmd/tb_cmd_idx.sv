@@ -59,8 +59,10 @@ module tb_cmd_idx
                 "job %0d last feature", exp.id));
           check(job.dim == DIM_W'(exp.desc.dim / 16 - 1), $sformatf("job %0d dim", exp.id));
           check(job.mode == mode_e'(exp.desc.flags[1:0]), $sformatf("job %0d mode", exp.id));
-          check({job.dense_bf16, job.dense_first, job.out_bf16, job.idx64} == exp.desc.flags[5:2],
-                $sformatf("job %0d flags", exp.id));
+          check(
+              {job.hot_lookup, job.dense_bf16, job.dense_first, job.out_bf16, job.idx64} ==
+                    exp.desc.flags[6:2],
+              $sformatf("job %0d flags", exp.id));
           check(job.dense_addr == exp.desc.dense_addr[47:0], $sformatf(
                 "job %0d dense address", exp.id));
           check(job.out_addr == exp.desc.out_addr[47:0], $sformatf("job %0d output address", exp.id

@@ -45,6 +45,7 @@ module tb_cmd_ow
                 job.dim == DIM_W'(exp.desc.dim / 16 - 1) &&
                 job.mode == mode_e'(exp.desc.flags[1:0]) &&
                 {job.dense_bf16, job.dense_first, job.out_bf16, job.idx64} == exp.desc.flags[5:2] &&
+                job.hot_lookup == exp.desc.flags[6] &&
                 job.dense_addr == exp.desc.dense_addr[47:0],
               $sformatf("output writer job %0d fields differ", exp.id));
 
@@ -94,7 +95,15 @@ module tb_cmd_ow
           e.poisoned = $urandom_range(3) == 0 ? '0 : $urandom;
         end
         e.end_stamp = cycle;
-        exp.jend = e;
+        exp.cq_errs = CQ_ERR_KINDS'(e.errs);
+        exp.cq_first_err = CQ_ERR_W'(e.first_err);
+        exp.cq_first_sample = e.first_sample;
+        exp.cq_first_feature = e.first_feature;
+        exp.cq_poisoned = e.poisoned;
+        exp.cq_end_stamp = e.end_stamp;
+        exp.cq_end_open = 0;
+        last_end_stamp = e.end_stamp;
+        last_ow_end_cycle = tb_cycle;
         cq_q.push_back(exp);
         ended_count++;
         if (end_last_cycle) cov_end_back_to_back++;

@@ -42,6 +42,11 @@ package tb_cmd_pkg;
   int ow_ready_pct = 100;
   int ow_end_min = 0;
   int ow_end_max = 40;
+  int hot_ready_pct = 100;
+  int hot_creq_pct = 100;
+  int hot_end_min = 0;
+  int hot_end_max = 40;
+  int hot_max_lines = 24;
 
   // Descriptor and table entry as software writes them
   typedef struct {
@@ -50,6 +55,7 @@ package tb_cmd_pkg;
     logic [7:0]  tables;
     logic [7:0]  flags;
     logic [15:0] dim;
+    logic [7:0]  kind;
     logic [63:0] dense_addr;
     logic [63:0] out_addr;
     logic [63:0] table_addr;
@@ -79,6 +85,7 @@ package tb_cmd_pkg;
     line[55:48]   = d.tables;
     line[63:56]   = d.flags;
     line[79:64]   = d.dim;
+    line[87:80]   = d.kind;
     line[191:128] = d.dense_addr;
     line[255:192] = d.out_addr;
     line[319:256] = d.table_addr;
@@ -111,15 +118,25 @@ package tb_cmd_pkg;
 
     // Expected from the specification
     bit desc_ok;
+    bit barrier;
     bit rejected;
     err_e err;
     logic [31:0] tag;
 
     // Observed on the way
     int slot;
+    int ordinal;
     u64_t start_stamp;
     bit fetched;
-    jend_t jend;
+
+    // Expected completion entry, with a range for an end stamp the specification leaves open
+    logic [CQ_ERR_KINDS-1:0] cq_errs;
+    logic [CQ_ERR_W-1:0] cq_first_err;
+    logic [SAMPLE_W-1:0] cq_first_sample;
+    logic [FEAT_W-1:0] cq_first_feature;
+    logic [31:0] cq_poisoned;
+    u64_t cq_end_stamp;
+    bit cq_end_open;
 
     function new(int id);
       this.id = id;
@@ -133,9 +150,12 @@ package tb_cmd_pkg;
       bit table_bad = 0;
       desc_bad = (desc.batch == 0) || (desc.tables == 0) || (int'(desc.tables) > f_max - 1) ||
           (desc.dim % 16 != 0) || (desc.dim < 16) || (int'(desc.dim) > d_max) ||
-          (desc.flags[1:0] == 2'd3) || (desc.flags[7:6] != 0) || !addr_ok(desc.dense_addr) ||
+          (desc.flags[1:0] == 2'd3) || desc.flags[7] || !addr_ok(desc.dense_addr) ||
           !addr_ok(desc.out_addr) || !addr_ok(desc.table_addr);
       desc_ok = 0;
+      barrier = 0;
+
+      // A failed read leaves the kind unknown
       if (mem_err.exists(desc_line)) begin
         rejected = 1;
         err = ERR_DESC;
@@ -143,6 +163,19 @@ package tb_cmd_pkg;
         return;
       end
       tag = desc.tag;
+      if (desc.kind > 3) begin
+        rejected = 1;
+        err = ERR_DESC_INVALID;
+        return;
+      end
+
+      // Pin and unpin jobs, unpin-all is never rejected
+      if (desc.kind != 0) begin
+        barrier = 1;
+        rejected = (desc.kind != 3) && ((desc.batch == 0) || !addr_ok(desc.table_addr));
+        err = rejected ? ERR_DESC_INVALID : ERR_NONE;
+        return;
+      end
       desc_ok = !desc_bad;
       if (desc_bad) begin
         rejected = 1;
@@ -173,6 +206,18 @@ package tb_cmd_pkg;
   job_c ow_q[$];
   job_c idx_q[$];
   job_c cq_q[$];
+  job_c hot_q[$];
+  job_c bar_reject_q[$];
+
+  // Pin and unpin jobs in flight and the fill engine stand-in's reads
+  bit barrier_in_flight = 0;
+  bit hot_running = 0;
+  bit hot_offer_valid = 0;
+  creq_t hot_offer;
+  int hot_reads_taken = 0;
+  int hot_reads_seen = 0;
+  u64_t last_ow_end_cycle = 0;
+  u64_t last_end_stamp = 0;
 
   // Table array lines of jobs whose descriptor is valid
   int tbl_owner[u64_t];
@@ -190,6 +235,12 @@ package tb_cmd_pkg;
   int cov_noise = 0;
   int cov_half[2] = '{0, 0};
   int cov_end_back_to_back = 0;
+  int cov_bar_behind = 0;
+  int cov_bar_rejected = 0;
+  int cov_hot_jobs[3] = '{0, 0, 0};
+  int cov_hot_reads = 0;
+  int cov_hot_creq_stall = 0;
+  int cov_kind_rejected = 0;
 
   // Job counters since the last reset
   int fetched_count = 0;
@@ -202,6 +253,14 @@ package tb_cmd_pkg;
     ow_q.delete();
     idx_q.delete();
     cq_q.delete();
+    hot_q.delete();
+    bar_reject_q.delete();
+    barrier_in_flight = 0;
+    hot_running = 0;
+    hot_reads_taken = 0;
+    hot_reads_seen = 0;
+    last_end_stamp = 0;
+    last_ow_end_cycle = 0;
     tbl_owner.delete();
     tbl_reads.delete();
     fetched_count = 0;
