@@ -234,10 +234,9 @@ module fsh_cmd_fetch
   logic        [  $clog2(MAX_JOBS+1)-1:0] ow_job_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Launch a descriptor read when the ring has work and a job may start. The
-  // kind of a job is known only from its descriptor, so a read is launched
-  // only when no other descriptor read is outstanding and no pin or unpin job
-  // is in flight.
+  // Launch a descriptor read when the ring has work and a job may start. Only
+  // one descriptor read is outstanding at a time, because a pin or unpin job
+  // found in it must stop the next fetch.
   assign launch_ok = regs_fetch_enable & (ring_head_q != regs_fetch_ring_tail) & cq_fetch_room &
       (desc_pending_q == '0) & ~barrier_q;
   assign creq_load = ~creq_valid_q | issue_cmd_creq_ready;

@@ -9,6 +9,7 @@
 #define FSH_ID              0x000u
 #define FSH_BUILD0          0x004u
 #define FSH_BUILD1          0x008u
+#define FSH_BUILD2          0x00Cu
 #define FSH_CTRL            0x010u
 #define FSH_STATUS          0x014u
 #define FSH_RING_BASE_LO    0x020u
@@ -31,10 +32,18 @@
 #define FSH_ECC_UNCORRECTED 0x078u
 #define FSH_CYCLE_LO        0x080u
 #define FSH_CYCLE_HI        0x084u
+#define FSH_HOT_LOOKUPS     0x090u
+#define FSH_HOT_HITS        0x094u
+#define FSH_HOT_ENTRIES     0x098u
+#define FSH_HOT_FILL        0x09Cu
+#define FSH_HOT_ECC_CORRECTED 0x0A0u
+#define FSH_HOT_ECC_UNCORR  0x0A4u
+#define FSH_HOT_TAG_PARITY  0x0A8u
+#define FSH_HOT_INJECT      0x0ACu
 
 #define FSH_ID_VALUE        0x46534801u
 
-/* BUILD0 and BUILD1 fields */
+/* BUILD0, BUILD1 and BUILD2 fields */
 #define FSH_BUILD0_NUM_RD_PORTS(v) ((v) & 0xFFu)
 #define FSH_BUILD0_IDS_PER_PORT(v) (((v) >> 8) & 0xFFu)
 #define FSH_BUILD0_ARRAY_N(v)      (((v) >> 16) & 0xFFu)
@@ -42,6 +51,9 @@
 #define FSH_BUILD1_D_MAX(v)        ((v) & 0xFFFFu)
 #define FSH_BUILD1_CQ_DEPTH(v)     (((v) >> 16) & 0xFFu)
 #define FSH_BUILD1_MAX_JOBS(v)     (((v) >> 24) & 0xFFu)
+#define FSH_BUILD2_HOT_SETS(v)     ((v) & 0xFFFu)
+#define FSH_BUILD2_HOT_WAYS(v)     (((v) >> 12) & 0xFu)
+#define FSH_BUILD2_HOT_BEATS(v)    (((v) >> 16) & 0xFFFFu)
 
 /* CTRL bits */
 #define FSH_CTRL_ENABLE     (1u << 0)
@@ -56,8 +68,8 @@
 #define FSH_STATUS_JOBS(v)      (((v) >> 4) & 0x7u)
 
 /* CQ_INFO fields */
-#define FSH_CQ_INFO_ERRORS(v)        ((v) & 0x7Fu)
-#define FSH_CQ_INFO_FIRST_CODE(v)    (((v) >> 8) & 0x7u)
+#define FSH_CQ_INFO_ERRORS(v)        ((v) & 0xFFu)
+#define FSH_CQ_INFO_FIRST_CODE(v)    (((v) >> 8) & 0xFu)
 #define FSH_CQ_INFO_FIRST_FEATURE(v) (((v) >> 16) & 0x3Fu)
 
 /* ECC_INJECT fields */
@@ -65,6 +77,20 @@
 #define FSH_ECC_INJECT_BIT1(b) (((uint32_t)(b) & 0x7Fu) << 8)
 #define FSH_ECC_INJECT_ARM     (1u << 16)
 #define FSH_ECC_INJECT_TWO     (1u << 17)
+
+/* HOT_INJECT fields */
+#define FSH_HOT_INJECT_BIT0(b)   ((uint32_t)(b) & 0x7Fu)
+#define FSH_HOT_INJECT_BIT1(b)   (((uint32_t)(b) & 0x7Fu) << 8)
+#define FSH_HOT_INJECT_ARM       (1u << 16)
+#define FSH_HOT_INJECT_TWO       (1u << 17)
+#define FSH_HOT_INJECT_TARGET(t) (((uint32_t)(t) & 0x3u) << 18)
+#define FSH_HOT_INJECT_WORD(w)   (((uint32_t)(w) & 0x7u) << 20)
+
+enum fsh_hot_target {
+  FSH_HOT_TARGET_DATA = 0,
+  FSH_HOT_TARGET_SIDE = 1,
+  FSH_HOT_TARGET_TAG = 2
+};
 
 /* Error codes */
 enum fsh_error {
@@ -75,7 +101,8 @@ enum fsh_error {
   FSH_ERR_IDX_RANGE = 4,
   FSH_ERR_RD = 5,
   FSH_ERR_ECC_UE = 6,
-  FSH_ERR_WR = 7
+  FSH_ERR_WR = 7,
+  FSH_ERR_HOT_FULL = 8
 };
 
 /* Table formats and pooling modes */
@@ -95,21 +122,32 @@ enum fsh_mode {
   FSH_MODE_WSUM = 2
 };
 
-/* Descriptor flags */
+/* Descriptor kinds */
+enum fsh_kind {
+  FSH_KIND_GATHER = 0,
+  FSH_KIND_PIN = 1,
+  FSH_KIND_UNPIN = 2,
+  FSH_KIND_UNPIN_ALL = 3
+};
+
+/* Descriptor flags, bit 7 must be zero */
 #define FSH_FLAG_MODE(m)      ((uint8_t)((m) & 0x3u))
 #define FSH_FLAG_INDEX64      (1u << 2)
 #define FSH_FLAG_OUT_BF16     (1u << 3)
 #define FSH_FLAG_DENSE_FIRST  (1u << 4)
 #define FSH_FLAG_DENSE_BF16   (1u << 5)
+#define FSH_FLAG_HOT_LOOKUP   (1u << 6)
 
-/* Job descriptor, 64 bytes, little-endian */
+/* Job descriptor, 64 bytes, little-endian. A pin or unpin job uses tag, batch
+   (list entries), kind and table_addr (list address) only. */
 struct fsh_job_desc {
   uint32_t tag;
   uint16_t batch;
   uint8_t tables;
   uint8_t flags;
   uint16_t dim;
-  uint8_t reserved0[6];
+  uint8_t kind;
+  uint8_t reserved0[5];
   uint64_t dense_addr;
   uint64_t out_addr;
   uint64_t table_addr;
@@ -129,7 +167,17 @@ struct fsh_table_entry {
   uint8_t reserved1[24];
 };
 
+/* Pin and unpin list entry, 16 bytes, little-endian */
+struct fsh_hot_entry {
+  uint64_t addr;
+  uint8_t format;
+  uint8_t reserved0;
+  uint16_t dim;
+  uint32_t reserved1;
+};
+
 _Static_assert(sizeof(struct fsh_job_desc) == 64, "descriptor is 64 bytes");
 _Static_assert(sizeof(struct fsh_table_entry) == 64, "table entry is 64 bytes");
+_Static_assert(sizeof(struct fsh_hot_entry) == 16, "list entry is 16 bytes");
 
 #endif
