@@ -55,6 +55,7 @@ module fsh_idx
   // Job slots
   jinfo_t                       job_info_q               [MAX_JOBS];
   logic    [        ADDR_W-1:0] job_dense_addr           [MAX_JOBS];
+  logic                         job_hot_lookup           [MAX_JOBS];
   logic                         job_push_ready;
   logic                         job_fire;
   logic                         order_valid;
@@ -124,6 +125,7 @@ module fsh_idx
     job_push_info.out_bf16     = cmd_idx_job.out_bf16;
     job_push_info.dense_first  = cmd_idx_job.dense_first;
     job_push_info.dense_bf16   = cmd_idx_job.dense_bf16;
+    job_push_info.hot_lookup   = cmd_idx_job.hot_lookup;
     job_push_info.table_half   = cmd_idx_job.table_half;
     job_push_info.dense_addr   = cmd_idx_job.dense_addr;
   end
@@ -136,6 +138,7 @@ module fsh_idx
 
   for (genvar j = 0; j < MAX_JOBS; j++) begin : g_dense_addr
     assign job_dense_addr[j] = job_info_q[j].dense_addr;
+    assign job_hot_lookup[j] = job_info_q[j].hot_lookup;
   end
 
   fsh_fifo #(
@@ -327,6 +330,7 @@ module fsh_idx
       .clk           (clk),
       .rst_n         (rst_n),
       .job_dense_addr(job_dense_addr),
+      .job_hot_lookup(job_hot_lookup),
       .table_we      (cmd_idx_table_we),
       .table_half    (cmd_idx_table_half),
       .table_index   (cmd_idx_table_index),

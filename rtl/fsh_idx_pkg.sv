@@ -38,6 +38,7 @@ package fsh_idx_pkg;
     logic                out_bf16;
     logic                dense_first;
     logic                dense_bf16;
+    logic                hot_lookup;
     logic                table_half;
     logic [ADDR_W-1:0]   dense_addr;
   } jinfo_t;

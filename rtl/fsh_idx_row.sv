@@ -7,6 +7,7 @@ module fsh_idx_row
     input logic              clk,
     input logic              rst_n,
     input logic [ADDR_W-1:0] job_dense_addr[MAX_JOBS],
+    input logic              job_hot_lookup[MAX_JOBS],
 
     // Table RAM write
     input logic                  table_we,
@@ -72,6 +73,7 @@ module fsh_idx_row
   logic                         row_weighted_q1;
   rtable_t                      row_table_q1;
   logic    [         DIM_W-1:0] row_dim_q1;
+  logic                         row_hot_q1;
   logic    [        ADDR_W-1:0] row_dense_addr_q1;
 
   // Stage 2, row offset
@@ -83,6 +85,7 @@ module fsh_idx_row
   logic    [        ADDR_W-1:0] row_base_q2;
   fmt_e                         row_fmt_q2;
   logic    [         DIM_W-1:0] row_dim_q2;
+  logic                         row_hot_q2;
 
   // Stage 3, address
   logic                         row_valid_q3;
@@ -93,6 +96,7 @@ module fsh_idx_row
   logic    [        ADDR_W-1:0] row_base_q3;
   fmt_e                         row_fmt_q3;
   logic    [         DIM_W-1:0] row_dim_q3;
+  logic                         row_hot_q3;
 
   // Stage 4, beats
   logic                         row_valid_q4;
@@ -102,6 +106,7 @@ module fsh_idx_row
   logic    [              31:0] row_weight_q4;
   fmt_e                         row_fmt_q4;
   logic    [         DIM_W-1:0] row_dim_q4;
+  logic                         row_hot_q4;
 
   logic                         cur_table;
   logic                         cur_dense;
@@ -247,6 +252,7 @@ module fsh_idx_row
       row_weighted_q1   <= cur_rec_q.weighted;
       row_table_q1      <= cur_table_q;
       row_dim_q1        <= cur_rec_q.dim;
+      row_hot_q1        <= cur_table && job_hot_lookup[cur_rec_q.job];
       row_dense_addr_q1 <= dense_addr;
       if (cur_dense) begin
         row_table_q1.fmt <= cur_rec_q.dense_bf16 ? FMT_BF16 : FMT_FP32;
@@ -285,6 +291,7 @@ module fsh_idx_row
       row_base_q2   <= row_dense_q1 ? row_dense_addr_q1 : row_table_q1.base;
       row_fmt_q2    <= row_table_q1.fmt;
       row_dim_q2    <= row_dim_q1;
+      row_hot_q2    <= row_hot_q1;
     end
   end
 
@@ -301,6 +308,7 @@ module fsh_idx_row
       row_base_q3    <= row_base_q2;
       row_fmt_q3     <= row_fmt_q2;
       row_dim_q3     <= row_dim_q2;
+      row_hot_q3     <= row_hot_q2;
     end
   end
 
@@ -313,6 +321,7 @@ module fsh_idx_row
       row_weight_q4 <= row_weight_q3;
       row_fmt_q4    <= row_fmt_q3;
       row_dim_q4    <= row_dim_q3;
+      row_hot_q4    <= row_hot_q3;
     end
   end
 
@@ -324,7 +333,10 @@ module fsh_idx_row
   assign scale_offset = SPAN_W'(row_addr_q4[BEAT_OFFSET_W-1:0]) + SPAN_W'(payload_bytes);
 
   always_comb begin
-    row_push.addr    = row_addr_q4;
+    row_push.addr       = row_addr_q4;
+    row_push.fmt        = row_fmt_q4;
+    row_push.dim        = row_dim_q4;
+    row_push.hot_lookup = row_hot_q4;
     row_push.beats   = ROW_BEATS_W'(row_end >> BEAT_OFFSET_W) + ROW_BEATS_W'(1);
     row_push.poison  = row_poison_q4;
     row_push.err     = row_err_q4;

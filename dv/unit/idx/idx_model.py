@@ -248,6 +248,8 @@ def predict(job, mem, bags, rows):
                          mode=MODE_SUM, rows=1, recip=FP32_ONE, poison=0, err=ERR_NONE))
         addr = job.dense_addr + s * dim * dense_size
         rows.append(dict(bag=bag_index, last_of_bag=1, addr=addr,
+                         fmt=FMT_BF16 if job.dense_bf16 else FMT_FP32, dim=dim // 16 - 1,
+                         hot_lookup=0,
                          beats=beats_spanned(addr, dim * dense_size), poison=0, err=0,
                          weight=FP32_ONE, sb_en=0, sb_beat=0, sb_word=0))
         for t, table in enumerate(job.table_list):
@@ -289,6 +291,7 @@ def predict(job, mem, bags, rows):
                 has_scale = quantized(table.fmt)
                 scale = (addr % BEAT) + payload(table.fmt, dim)
                 rows.append(dict(bag=bag_index, last_of_bag=int(k == length - 1), addr=addr,
+                                 fmt=table.fmt, dim=dim // 16 - 1, hot_lookup=job.hot_lookup,
                                  beats=beats_spanned(addr, row_size(table.fmt, dim)),
                                  poison=poison, err=err, weight=weight,
                                  sb_en=int(has_scale),
@@ -381,6 +384,8 @@ def write_suite(args):
                 table.weight_addr = mem.alloc(list_len * 4)
                 mem.write(table.weight_addr, b"".join(struct.pack("<I", w) for w in table.weights))
         job.slot = i % 4
+        # Two jobs in three ask for lookups, without drawing from the generator
+        job.hot_lookup = int(i % 3 != 1)
         job.half = i % 2
         jobs.append(job)
 
@@ -396,6 +401,7 @@ def write_suite(args):
         for job, nrows in zip(jobs, job_rows):
             f.write(f"J {job.slot} {job.half} {job.batch} {job.tables} {job.dim // 16 - 1} "
                     f"{job.mode} {job.wide} {job.out_bf16} {job.dense_first} {job.dense_bf16} "
+                    f"{job.hot_lookup} "
                     f"{job.dense_addr:x} {job.out_addr:x} {nrows} {job.overlap}\n")
             for table in job.table_list:
                 f.write(f"T {table.base:x} {table.rows:x} {table.fmt} {table.index_addr:x} "
@@ -414,7 +420,8 @@ def write_suite(args):
                     f"{b['mode']} {b['rows']:x} {b['recip']:08x} {b['poison']} {b['err']}\n")
     with open(os.path.join(args.out, "rows.txt"), "w", encoding="ascii") as f:
         for r in rows:
-            f.write(f"R {r['bag']} {r['last_of_bag']} {r['addr']:x} {r['beats']} {r['poison']} "
+            f.write(f"R {r['bag']} {r['last_of_bag']} {r['addr']:x} {r['fmt']} {r['dim']} "
+                    f"{r['hot_lookup']} {r['beats']} {r['poison']} "
                     f"{r['err']} {r['weight']:08x} {r['sb_en']} {r['sb_beat']} {r['sb_word']}\n")
     poisoned = sum(b["poison"] for b in bags)
     bad_rows = sum(r["poison"] for r in rows)

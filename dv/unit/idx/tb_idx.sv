@@ -27,6 +27,7 @@ module tb_idx;
     int          out_bf16;
     int          dense_first;
     int          dense_bf16;
+    int          hot_lookup;
     logic [47:0] dense_addr;
     logic [47:0] out_addr;
     int          rows;
@@ -177,8 +178,11 @@ module tb_idx;
 
   function automatic string row_text(rowreq_t row);
     return $sformatf(
-        "addr %h beats %0d poison %0d err %0d weight %h sb %0d/%0d/%0d",
+        "addr %h fmt %0d dim %0d hot %0d beats %0d poison %0d err %0d weight %h sb %0d/%0d/%0d",
         row.addr,
+        row.fmt,
+        row.dim,
+        row.hot_lookup,
         row.beats,
         row.poison,
         row.err,
@@ -193,6 +197,10 @@ module tb_idx;
   function automatic string row_diff(rowreq_t got, rowreq_t want);
     if (got.addr !== want.addr)
       return $sformatf("addr (expected %h, actual %h)", want.addr, got.addr);
+    if (got.fmt !== want.fmt) return $sformatf("fmt (expected %0d, actual %0d)", want.fmt, got.fmt);
+    if (got.dim !== want.dim) return $sformatf("dim (expected %0d, actual %0d)", want.dim, got.dim);
+    if (got.hot_lookup !== want.hot_lookup)
+      return $sformatf("hot_lookup (expected %0d, actual %0d)", want.hot_lookup, got.hot_lookup);
     if (got.beats !== want.beats)
       return $sformatf("beats (expected %0d, actual %0d)", want.beats, got.beats);
     if (got.poison !== want.poison)
@@ -228,7 +236,7 @@ module tb_idx;
       if (line.substr(0, 0) == "J") begin
         fields = $sscanf(
             line,
-            "J %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+            "J %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
             job.slot,
             job.half,
             job.batch,
@@ -239,12 +247,13 @@ module tb_idx;
             job.out_bf16,
             job.dense_first,
             job.dense_bf16,
+            job.hot_lookup,
             wide_value[0],
             wide_value[1],
             job.rows,
             job.overlap
         );
-        if (fields != 14) $fatal(1, "FAIL idx: bad job line %s", line);
+        if (fields != 15) $fatal(1, "FAIL idx: bad job line %s", line);
         job.dense_addr = wide_value[0][47:0];
         job.out_addr = wide_value[1][47:0];
         job.first_table = table_list.size();
@@ -353,10 +362,13 @@ module tb_idx;
       if (line.len() <= 1) continue;
       fields = $sscanf(
           line,
-          "R %d %d %h %d %d %d %h %d %d %d",
+          "R %d %d %h %d %d %d %d %d %d %h %d %d %d",
           row.bag,
           value[0],
           wide_value[0],
+          value[7],
+          value[8],
+          value[9],
           value[1],
           value[2],
           value[3],
@@ -365,9 +377,12 @@ module tb_idx;
           value[5],
           value[6]
       );
-      if (fields != 10) $fatal(1, "FAIL idx: bad row line %s", line);
+      if (fields != 13) $fatal(1, "FAIL idx: bad row line %s", line);
       row.last_of_bag = value[0][0];
       row.req.addr = wide_value[0][47:0];
+      row.req.fmt = fmt_e'(value[7]);
+      row.req.dim = DIM_W'(value[8]);
+      row.req.hot_lookup = value[9][0];
       row.req.beats = ROW_BEATS_W'(value[1]);
       row.req.poison = value[2][0];
       row.req.err = err_e'(value[3]);
@@ -428,6 +443,7 @@ module tb_idx;
       token.out_bf16 = 1'(job.out_bf16);
       token.dense_first = 1'(job.dense_first);
       token.dense_bf16 = 1'(job.dense_bf16);
+      token.hot_lookup = 1'(job.hot_lookup);
       token.table_half = 1'(job.half);
       token.dense_addr = job.dense_addr;
       token.out_addr = job.out_addr;
