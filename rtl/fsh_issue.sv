@@ -9,10 +9,10 @@ module fsh_issue
     input logic clk,
     input logic rst_n,
 
-    // Row requests
-    input  logic    idx_issue_row_valid,
-    output logic    issue_idx_row_ready,
-    input  rowreq_t idx_issue_row,
+    // Looked-up row requests
+    input  logic    hot_issue_row_valid,
+    output logic    issue_hot_row_ready,
+    input  hotreq_t hot_issue_row,
 
     // Control reads
     input  logic        cmd_issue_creq_valid,
@@ -93,20 +93,26 @@ module fsh_issue
 
   logic    row_valid;
   logic    row_take;
+  hotreq_t row_in;
+  // The lookup fields of the request were used by the cache
+  /* verilator lint_off UNUSEDSIGNAL */
   rowreq_t row_req;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fsh_skid #(
-      .WIDTH($bits(rowreq_t))
+      .WIDTH($bits(hotreq_t))
   ) u_row_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (idx_issue_row_valid),
-      .in_ready (issue_idx_row_ready),
-      .in_data  (idx_issue_row),
+      .in_valid (hot_issue_row_valid),
+      .in_ready (issue_hot_row_ready),
+      .in_data  (hot_issue_row),
       .out_valid(row_valid),
       .out_ready(row_take),
-      .out_data (row_req)
+      .out_data (row_in)
   );
+
+  assign row_req = row_in.req;
 
   // Reservation
 
@@ -132,6 +138,7 @@ module fsh_issue
   logic port_any;
   logic row_alloc;
   logic row_data;
+  logic row_hot;
   issue_row_t row_queued;
 
   // Split at the 4 KB page
@@ -159,11 +166,13 @@ module fsh_issue
                         ((data_credit_q[1] == data_credit_q[0]) && port_tie_q);
     assign port_sel = (port_fit[1] && (!port_fit[0] || port1_more)) ? 1'b1 : 1'b0;
   end
-  assign port_any  = |port_fit;
+  assign port_any = |port_fit;
 
-  assign row_data  = row_valid && !row_req.poison;
-  assign row_alloc = row_valid && (entry_credit_q != '0) && (row_req.poison || port_any);
-  assign row_take  = row_alloc;
+  // A hit needs a row-table entry only, like a poisoned request
+  assign row_hot = row_in.hit && !row_req.poison;
+  assign row_data = row_valid && !row_req.poison && !row_hot;
+  assign row_alloc = row_valid && (entry_credit_q != '0) && (row_req.poison || row_hot || port_any);
+  assign row_take = row_alloc;
 
   always_comb begin
     for (int p = 0; p < NUM_RD_PORTS; p++) begin
@@ -249,13 +258,15 @@ module fsh_issue
       issue_rob_alloc_q <= '{
           entry: entry_ptr_q,
           port: row_data ? port_sel : '0,
-          beat: beat_ptr_q[port_sel],
-          beats: row_data ? row_req.beats : '0,
+          hot: row_hot,
+          beat: row_hot ? ROB_FIRST_BEAT_W'(row_in.beat) : ROB_FIRST_BEAT_W'(beat_ptr_q[port_sel]),
+          beats: (row_data || row_hot) ? row_req.beats : '0,
           gran: row_req.addr[BEAT_OFFSET_W-1:BEAT_OFFSET_W-REL_GRAN_W],
           bursts: row_data ? (row_split ? ROB_BURSTS_W'(2) : ROB_BURSTS_W'(1)) : '0,
           poison: row_req.poison,
           err: row_req.err,
-          weight: row_req.weight
+          weight: row_req.weight,
+          sb: row_hot ? row_in.sb : '0
       };
     end
   end

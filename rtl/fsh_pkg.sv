@@ -405,19 +405,6 @@ package fsh_pkg;
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int PAGE_BEAT_W = $clog2(PAGE_BEATS);
 
-  // Row-table allocation, issuer to reorder buffer
-  typedef struct packed {
-    logic [ROB_ENTRY_W-1:0]  entry;
-    logic [RD_PORT_W-1:0]    port;
-    logic [ROB_BEAT_W-1:0]   beat;
-    logic [ROW_BEATS_W-1:0]  beats;
-    logic [REL_GRAN_W-1:0]   gran;
-    logic [ROB_BURSTS_W-1:0] bursts;
-    logic                    poison;
-    err_e                    err;
-    logic [31:0]             weight;
-  } rob_alloc_t;
-
   // ID-table write for an accepted read address
   typedef struct packed {
     logic                   ctl;
@@ -435,22 +422,6 @@ package fsh_pkg;
     logic [RD_PORT_W-1:0]   port;
     logic [ROW_BEATS_W-1:0] beats;
   } rob_free_t;
-
-  // Selected piece before its data are read
-  typedef struct packed {
-    pctl_t                 ctl;
-    logic                  last_piece;
-    logic [REL_GRAN_W-1:0] gran;
-  } rob_piece_t;
-
-  // Data-store read of a selected piece
-  typedef struct packed {
-    logic [RD_PORT_W-1:0]   port;
-    logic [ROB_ENTRY_W-1:0] entry;
-    logic [ROB_BEAT_W-1:0]  beat;
-    logic [1:0]             reads;
-    logic                   sb;
-  } rob_rd_t;
 
 
   // Pinned hot-row cache
@@ -554,6 +525,45 @@ package fsh_pkg;
       hot_set_fold[bit_index%set_w] ^= addr[bit_index];
     end
   endfunction
+
+  // Row-table allocation, issuer to reorder buffer. A hit row (hot) has its
+  // first beat in the cache's data store, a miss in its port's line store.
+  localparam int ROB_FIRST_BEAT_W = (HOT_BEAT_W > ROB_BEAT_W) ? HOT_BEAT_W : ROB_BEAT_W;
+
+  typedef struct packed {
+    logic [ROB_ENTRY_W-1:0]      entry;
+    logic [RD_PORT_W-1:0]        port;
+    logic                        hot;
+    logic [ROB_FIRST_BEAT_W-1:0] beat;
+    logic [ROW_BEATS_W-1:0]      beats;
+    logic [REL_GRAN_W-1:0]       gran;
+    logic [ROB_BURSTS_W-1:0]     bursts;
+    logic                        poison;
+    err_e                        err;
+    logic [31:0]                 weight;
+    logic [HOT_SB_W-1:0]         sb;
+  } rob_alloc_t;
+
+  // Selected piece before its data are read
+  typedef struct packed {
+    pctl_t                 ctl;
+    logic                  last_piece;
+    logic [REL_GRAN_W-1:0] gran;
+  } rob_piece_t;
+
+  // Data-store read of a selected piece. A hit piece checks the codewords
+  // from gran * 2 up to check_end, counted from the first beat read.
+  localparam int ROB_CHECK_W = $clog2(REL_BEATS * HOT_CODEWORDS + 1);
+
+  typedef struct packed {
+    logic                        hot;
+    logic [RD_PORT_W-1:0]        port;
+    logic [ROB_ENTRY_W-1:0]      entry;
+    logic [ROB_FIRST_BEAT_W-1:0] beat;
+    logic [1:0]                  reads;
+    logic                        sb;
+    logic [ROB_CHECK_W-1:0]      check_end;
+  } rob_rd_t;
 
   // Helpers
   function automatic logic [ERR_KINDS-1:0] err_bit(err_e code);

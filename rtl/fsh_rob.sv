@@ -38,6 +38,13 @@ module fsh_rob
     // Stray responses
     output logic rob_cmd_stray,
 
+    // Hot-row cache data-store reads
+    output logic [HOT_BANKS-1:0]                      rob_hot_rd_en,
+    output logic [HOT_BANKS-1:0][HOT_BANK_ADDR_W-1:0] rob_hot_rd_addr,
+    output logic [HOT_BANKS-1:0][  HOT_CODEWORDS-1:0] rob_hot_rd_check,
+    input  logic [HOT_BANKS-1:0][     AXI_DATA_W-1:0] hot_rob_rd_data,
+    input  logic [HOT_BANKS-1:0]                      hot_rob_rd_ue,
+
     // Issuer
     input  logic                                       issue_rob_alloc_valid,
     input  rob_alloc_t                                 issue_rob_alloc,
@@ -219,23 +226,68 @@ module fsh_rob
       .rel_entry   (win_rel_entry)
   );
 
-  // Read the beats of the selected piece
+  // Read the beats of the selected piece from its port's line store
   always_comb begin
     bank_rd_en   = '0;
     bank_rd_addr = '0;
     sb_rd_en     = '0;
     for (int j = 0; j < REL_BEATS; j++) begin
       logic [ROB_BEAT_W-1:0] beat;
-      beat = sel_rd.beat + ROB_BEAT_W'(j);
-      if (sel_valid && (2'(j) < sel_rd.reads)) begin
+      beat = sel_rd.beat[ROB_BEAT_W-1:0] + ROB_BEAT_W'(j);
+      if (sel_valid && !sel_rd.hot && (2'(j) < sel_rd.reads)) begin
         bank_rd_en[sel_rd.port][beat[ROB_BANK_W-1:0]] = 1'b1;
       end
       bank_rd_addr[sel_rd.port][beat[ROB_BANK_W-1:0]] = beat[ROB_BEAT_W-1:ROB_BANK_W];
     end
-    sb_rd_en[sel_rd.port] = sel_valid && sel_rd.sb;
+    sb_rd_en[sel_rd.port] = sel_valid && !sel_rd.hot && sel_rd.sb;
   end
 
   assign sb_rd_addr = sel_rd.entry;
+
+  // Read a hit piece from the cache, checking only the codewords of row elements
+  logic [REL_BEATS*HOT_CODEWORDS-1:0] hot_check;
+
+  always_comb begin
+    for (int w = 0; w < REL_BEATS * HOT_CODEWORDS; w++) begin
+      hot_check[w] = (ROB_CHECK_W'(w) >= ROB_CHECK_W'({sel_piece.gran, 1'b0})) &&
+                     (ROB_CHECK_W'(w) < sel_rd.check_end);
+    end
+  end
+
+  always_comb begin
+    rob_hot_rd_en    = '0;
+    rob_hot_rd_addr  = '0;
+    rob_hot_rd_check = '0;
+    for (int j = 0; j < REL_BEATS; j++) begin
+      logic [HOT_BEAT_W-1:0] beat;
+      beat = HOT_BEAT_W'(sel_rd.beat) + HOT_BEAT_W'(j);
+      if (sel_valid && sel_rd.hot && (2'(j) < sel_rd.reads)) begin
+        rob_hot_rd_en[beat[ROB_BANK_W-1:0]]    = 1'b1;
+        rob_hot_rd_check[beat[ROB_BANK_W-1:0]] = hot_check[j*HOT_CODEWORDS+:HOT_CODEWORDS];
+      end
+      rob_hot_rd_addr[beat[ROB_BANK_W-1:0]] = beat[HOT_BEAT_W-1:ROB_BANK_W];
+    end
+  end
+
+  // Scale and bias of hit rows, written at allocation
+  logic hot_sb_rd_en;
+  logic [HOT_SB_W-1:0] hot_sb_rd_data;
+
+  assign hot_sb_rd_en = sel_valid && sel_rd.hot && sel_rd.sb;
+
+  fsh_ram_1r1w #(
+      .WIDTH(HOT_SB_W),
+      .DEPTH(ROB_ENTRIES)
+  ) u_hot_scale_bias (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (issue_rob_alloc_valid && issue_rob_alloc.hot),
+      .wr_addr(issue_rob_alloc.entry),
+      .wr_data(issue_rob_alloc.sb),
+      .rd_en  (hot_sb_rd_en),
+      .rd_addr(sel_rd.entry),
+      .rd_data(hot_sb_rd_data)
+  );
 
   // Release pipeline, advancing with the pooling unit
   logic s1_valid_q;
@@ -243,6 +295,8 @@ module fsh_rob
   logic [RD_PORT_W-1:0] s1_port_q;
   logic [ROB_BANK_W-1:0] s1_rot_q;
   logic s1_sb_q;
+  logic s1_hot_q;
+  logic [HOT_BANKS-1:0] s1_hot_read_q;
   logic s2_valid_q;
   rel_t s2_piece_q;
   rel_t s2_piece_d;
@@ -252,9 +306,19 @@ module fsh_rob
     logic [ROB_SB_W-1:0] sb;
 
     for (int j = 0; j < REL_BEATS; j++) begin
-      beats[j] = bank_rd_data[s1_port_q][ROB_BANK_W'(s1_rot_q+ROB_BANK_W'(j))];
+      if (s1_hot_q) begin
+        beats[j] = hot_rob_rd_data[ROB_BANK_W'(s1_rot_q+ROB_BANK_W'(j))];
+      end else begin
+        beats[j] = bank_rd_data[s1_port_q][ROB_BANK_W'(s1_rot_q+ROB_BANK_W'(j))];
+      end
     end
-    sb = s1_sb_q ? sb_rd_data[s1_port_q] : '0;
+    if (!s1_sb_q) begin
+      sb = '0;
+    end else if (s1_hot_q) begin
+      sb = hot_sb_rd_data;
+    end else begin
+      sb = sb_rd_data[s1_port_q];
+    end
     s2_piece_d = '{
         ctl: s1_piece_q.ctl,
         last_piece: s1_piece_q.last_piece,
@@ -263,6 +327,12 @@ module fsh_rob
         gran: s1_piece_q.gran,
         data: beats
     };
+
+    // Poison the piece on an uncorrectable codeword of the row
+    if (s1_hot_q && |(hot_rob_rd_ue & s1_hot_read_q)) begin
+      s2_piece_d.ctl.poison = 1'b1;
+      s2_piece_d.ctl.err    = err_first(s1_piece_q.ctl.err, ERR_ECC_UE);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,6 +351,8 @@ module fsh_rob
       s1_port_q  <= sel_rd.port;
       s1_rot_q   <= sel_rd.beat[ROB_BANK_W-1:0];
       s1_sb_q    <= sel_valid && sel_rd.sb;
+      s1_hot_q   <= sel_rd.hot;
+      s1_hot_read_q <= rob_hot_rd_en;
       s2_piece_q <= s2_piece_d;
     end
   end

@@ -46,6 +46,7 @@ module fsh_rob_win
   localparam int CHUNKS_W = $clog2(NUM_ACC + 1);
   localparam int PIECES_W = ROB_PIECE_W + 1;
   localparam int GRAN_OFF_W = REL_GRAN_W + ROW_BEATS_W;
+  localparam int CODEWORD_W = ROW_SIZE_W - 3;
   localparam int SPACE_W = $clog2(FP_ADD_STAGES);
   localparam logic [SPACE_W-1:0] SPACE_SET = SPACE_W'(FP_ADD_STAGES - 1);
   localparam int DRAIN_W = $clog2(ROB_MULT_DRAIN + 1);
@@ -55,13 +56,14 @@ module fsh_rob_win
 
   // Row fields written at allocation
   typedef struct packed {
-    logic [RD_PORT_W-1:0]   port;
-    logic [ROB_BEAT_W-1:0]  beat;
-    logic [ROW_BEATS_W-1:0] beats;
-    logic [REL_GRAN_W-1:0]  gran;
-    logic                   poison;
-    err_e                   err;
-    logic [31:0]            weight;
+    logic [RD_PORT_W-1:0]        port;
+    logic                        hot;
+    logic [ROB_FIRST_BEAT_W-1:0] beat;
+    logic [ROW_BEATS_W-1:0]      beats;
+    logic [REL_GRAN_W-1:0]       gran;
+    logic                        poison;
+    err_e                        err;
+    logic [31:0]                 weight;
   } row_info_t;
 
   // Row queued for release
@@ -108,6 +110,7 @@ module fsh_rob_win
 
   assign alloc_info = '{
           port: alloc.port,
+          hot: alloc.hot,
           beat: alloc.beat,
           beats: alloc.beats,
           gran: alloc.gran,
@@ -292,6 +295,7 @@ module fsh_rob_win
   logic [ROB_SLOTS-1:0] head_last_piece;
   logic [ROB_SLOTS-1:0][GRAN_OFF_W-1:0] head_gran_off;
   logic [ROB_SLOTS-1:0][ROW_BEATS_W-1:0] head_beats_left;
+  logic [ROB_SLOTS-1:0][ROB_CHECK_W-1:0] head_check_end;
   logic [ROB_SLOTS-1:0] head_spaced;
   logic [ROB_SLOTS-1:0] head_bad;
   logic [ROB_SLOTS-1:0] head_final;
@@ -306,6 +310,8 @@ module fsh_rob_win
       logic [SERIAL_W-1:0] serial;
       logic [SERIAL_W-1:0] written_ahead;
       logic alone;
+      logic [CODEWORD_W-1:0] piece_words;
+      logic [CODEWORD_W-1:0] words_left;
 
       fp32 = (slot_bag_q[s].fmt == FMT_FP32);
       piece = slot_piece_q[s];
@@ -324,6 +330,13 @@ module fsh_rob_win
           (GRAN_OFF_W'(piece) << piece_gran_shift(slot_bag_q[s].fmt));
       head_beats_left[s] = head_row[s].info.beats - ROW_BEATS_W'(head_gran_off[s] >> REL_GRAN_W);
       head_bad[s] = head_row[s].info.poison || head_row[s].rd_err;
+
+      // Codewords of row elements in the piece, for the cache's ECC check
+      piece_words = CODEWORD_W'(2) << piece_gran_shift(slot_bag_q[s].fmt);
+      words_left = CODEWORD_W'(row_payload_bytes(slot_bag_q[s].fmt, slot_bag_q[s].meta.dim) >> 3) -
+          CODEWORD_W'(CODEWORD_W'(piece) << (piece_gran_shift(slot_bag_q[s].fmt) + 3'd1));
+      head_check_end[s] = ROB_CHECK_W'({head_gran_off[s][REL_GRAN_W-1:0], 1'b0}) +
+          ROB_CHECK_W'((words_left < piece_words) ? words_left : piece_words);
 
       if (fp32) begin
         head_spaced[s] = (space_q[head_acc[s]][head_half[s]] == '0);
@@ -434,10 +447,12 @@ module fsh_rob_win
     end
 
     sel_rd = '{
+        hot: rel_row.info.hot,
         port: rel_row.info.port,
         entry: rel_row.entry,
-        beat: rel_row.info.beat + ROB_BEAT_W'(head_gran_off[rel_slot] >> REL_GRAN_W),
+        beat: rel_row.info.beat + ROB_FIRST_BEAT_W'(head_gran_off[rel_slot] >> REL_GRAN_W),
         reads: bad ? 2'd0 : ((beats_left >= ROW_BEATS_W'(3)) ? 2'd3 : beats_left[1:0]),
+        check_end: head_check_end[rel_slot],
         sb: !bad && fmt_quantized(rel_bag.fmt)
     };
   end

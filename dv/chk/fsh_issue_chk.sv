@@ -8,7 +8,10 @@ module fsh_issue_chk
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
-    input logic                                         issue_idx_row_ready,
+    input logic                                         issue_hot_row_ready,
+    input logic                                         row_alloc,
+    input logic                                         row_hot,
+    input logic       [NUM_RD_PORTS-1:0]                rowq_push,
     input logic                                         issue_cmd_creq_ready,
     input logic       [             2:0]                issue_idx_creq_ready,
     input logic       [NUM_RD_PORTS-1:0]                m_axi_rd_arvalid,
@@ -33,7 +36,7 @@ module fsh_issue_chk
 
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
-      (m_axi_rd_arvalid == '0) && !issue_idx_row_ready && !issue_cmd_creq_ready &&
+      (m_axi_rd_arvalid == '0) && !issue_hot_row_ready && !issue_cmd_creq_ready &&
       (issue_idx_creq_ready == '0) && !issue_rob_alloc_valid)
   else $error("fsh_issue_chk: valid or ready set during reset");
 
@@ -122,6 +125,7 @@ module fsh_issue_chk
   logic [ROB_BURSTS_W-1:0] entry_bursts_q[ROB_ENTRIES];
   logic [ROW_BEATS_W-1:0] entry_asked_q[ROB_ENTRIES];
   logic [ROB_BURSTS_W-1:0] entry_sent_q[ROB_ENTRIES];
+  logic [ROB_ENTRIES-1:0] entry_hot_q;
   logic [NUM_RD_PORTS-1:0][AXI_LEN_W-1:0] burst_len_q;
   logic [NUM_RD_PORTS-1:0][AXI_ID_W-1:0] burst_id_q;
   logic [NUM_RD_PORTS-1:0] burst_row;
@@ -161,7 +165,8 @@ module fsh_issue_chk
   always_ff @(posedge clk) begin
     if (issue_rob_alloc_valid) begin
       entry_beats_q[issue_rob_alloc.entry] <= issue_rob_alloc.beats;
-      entry_beat_q[issue_rob_alloc.entry] <= issue_rob_alloc.beat;
+      entry_beat_q[issue_rob_alloc.entry] <= ROB_BEAT_W'(issue_rob_alloc.beat);
+      entry_hot_q[issue_rob_alloc.entry] <= issue_rob_alloc.hot;
       entry_bursts_q[issue_rob_alloc.entry] <= issue_rob_alloc.bursts;
       entry_asked_q[issue_rob_alloc.entry] <= '0;
       entry_sent_q[issue_rob_alloc.entry] <= '0;
@@ -195,7 +200,27 @@ module fsh_issue_chk
       );
   end
 
+  // Hit rows take a row-table entry and nothing else
+  a_hot_no_lines :
+  assert property (row_alloc && row_hot |-> (rowq_push == '0))
+  else $error("fsh_issue_chk: hit row queued for a port");
+
+  a_hot_alloc :
+  assert property (issue_rob_alloc_valid && issue_rob_alloc.hot |->
+      (issue_rob_alloc.bursts == '0) && (issue_rob_alloc.port == '0) && !issue_rob_alloc.poison)
+  else $error("fsh_issue_chk: hit row %0d allocated with bursts, a port or poison",
+                issue_rob_alloc.entry);
+
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_hot
+    a_hot_no_burst :
+    assert property (burst_row[p] |-> !entry_hot_q[issue_rob_burst[p].entry])
+    else $error("fsh_issue_chk: port %0d burst for hit row %0d", p, issue_rob_burst[p].entry);
+  end
+
   // Cover points
+  c_issue_hot :
+  cover property (issue_rob_alloc_valid && issue_rob_alloc.hot);
+
   c_issue_page_split :
   cover property (issue_rob_alloc_valid && issue_rob_alloc.bursts == ROB_BURSTS_W'(2));
 
@@ -207,7 +232,10 @@ bind fsh_issue fsh_issue_chk #(
 ) u_fsh_issue_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .issue_idx_row_ready    (issue_idx_row_ready),
+    .issue_hot_row_ready    (issue_hot_row_ready),
+    .row_alloc              (row_alloc),
+    .row_hot                (row_hot),
+    .rowq_push              (rowq_push),
     .issue_cmd_creq_ready   (issue_cmd_creq_ready),
     .issue_idx_creq_ready   (issue_idx_creq_ready),
     .m_axi_rd_arvalid       (m_axi_rd_arvalid),

@@ -30,7 +30,15 @@ module fsh_rob_chk
     input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] done_entry_q,
     input logic       [NUM_RD_PORTS-1:0]                  done_err_q,
     input logic                                           sel_valid,
-    input logic                                           rob_cmd_stray
+    input rob_rd_t                                        sel_rd,
+    input logic                                           rob_cmd_stray,
+    input logic                                           rob_issue_free_data,
+    input logic       [NUM_RD_PORTS-1:0][  ROB_BANKS-1:0] bank_rd_en,
+    input logic       [   HOT_BANKS-1:0]                  rob_hot_rd_en,
+    input logic       [   HOT_BANKS-1:0][HOT_CODEWORDS-1:0] rob_hot_rd_check,
+    input logic                                           s1_valid_q,
+    input logic                                           s1_hot_q,
+    input logic       [   HOT_BANKS-1:0]                  s1_hot_read_q
 );
 
   localparam int GAP_W = $clog2(FP_ADD_STAGES + 1);
@@ -186,7 +194,62 @@ module fsh_rob_chk
   assert property (rob_ctl_resp_valid == ctl_hit_q)
   else $error("fsh_rob_chk: control response %0d, expected %0d", rob_ctl_resp_valid, ctl_hit_q);
 
+  // Cache reads. Read data arrive one cycle after rob_hot_rd_en and are held
+  // until the next read, which can come only with the next enabled cycle, so
+  // the release register takes exactly the beats read for its piece.
+  a_hot_rd_enabled :
+  assert property ((rob_hot_rd_en != '0) |-> pool_pipe_en && sel_valid && sel_rd.hot)
+  else $error("fsh_rob_chk: cache read outside an enabled selection of a hit piece");
+
+  a_hot_rd_alone :
+  assert property ((rob_hot_rd_en != '0) |-> (bank_rd_en == '0))
+  else $error("fsh_rob_chk: cache and line-store reads in one cycle");
+
+  a_hot_rd_capture :
+  assert property ((rob_hot_rd_en != '0) |=> s1_valid_q && s1_hot_q &&
+      (s1_hot_read_q == $past(rob_hot_rd_en)))
+  else $error("fsh_rob_chk: cache read not followed by its piece in the first release stage");
+
+  for (genvar b = 0; b < HOT_BANKS; b++) begin : g_hot_bank
+    a_hot_check_read :
+    assert property ((rob_hot_rd_check[b] != '0) |-> rob_hot_rd_en[b])
+    else $error("fsh_rob_chk: codewords of cache bank %0d checked without a read", b);
+  end
+
+  // Hit rows never own line-store space, so their entries return none
+  logic [ROB_ENTRIES-1:0] entry_hot_q;
+  logic [ROB_ENTRY_W-1:0] free_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_ptr_q <= '0;
+    end else if (rob_issue_free_valid) begin
+      free_ptr_q <= free_ptr_q + ROB_ENTRY_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_rob_alloc_valid) begin
+      entry_hot_q[issue_rob_alloc.entry] <= issue_rob_alloc.hot;
+    end
+  end
+
+  a_hot_free :
+  assert property (rob_issue_free_valid && entry_hot_q[free_ptr_q] |-> !rob_issue_free_data)
+  else $error("fsh_rob_chk: hit row %0d returned line-store beats", free_ptr_q);
+
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_hot_beat
+    a_hot_no_beat :
+    assert property (beat_valid[p] |-> !entry_hot_q[beat_entry[p]])
+    else $error("fsh_rob_chk: port %0d beat for hit row %0d", p, beat_entry[p]);
+  end
+
   // Cover points
+  c_rob_hot_read :
+  cover property (rob_hot_rd_en != '0);
+
+  c_rob_hot_ue :
+  cover property (rob_deq_valid && pool_pipe_en && (rob_deq_piece.ctl.err == ERR_ECC_UE));
 
   // Track the rows of the recent bags in request order. Row-table entries
   // are allocated in that order, so each entry maps to one row number.
@@ -318,5 +381,13 @@ bind fsh_rob fsh_rob_chk #(
     .done_entry_q           (done_entry_q),
     .done_err_q             (done_err_q),
     .sel_valid              (sel_valid),
-    .rob_cmd_stray          (rob_cmd_stray)
+    .sel_rd                 (sel_rd),
+    .rob_cmd_stray          (rob_cmd_stray),
+    .rob_issue_free_data    (rob_issue_free.data),
+    .bank_rd_en             (bank_rd_en),
+    .rob_hot_rd_en          (rob_hot_rd_en),
+    .rob_hot_rd_check       (rob_hot_rd_check),
+    .s1_valid_q             (s1_valid_q),
+    .s1_hot_q               (s1_hot_q),
+    .s1_hot_read_q          (s1_hot_read_q)
 );

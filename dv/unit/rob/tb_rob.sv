@@ -31,8 +31,8 @@ module tb_rob;
 
   // Design under test
   logic row_valid_q;
-  logic issue_idx_row_ready;
-  rowreq_t row_data_q;
+  logic issue_hot_row_ready;
+  hotreq_t row_data_q;
   logic cmd_creq_valid_q;
   logic issue_cmd_creq_ready;
   creq_t cmd_creq_q;
@@ -73,6 +73,11 @@ module tb_rob;
   logic stray;
   logic cmd_ar_valid;
   logic [CTRL_TAG_W-1:0] cmd_ar_tag;
+  logic [HOT_BANKS-1:0] hot_rd_en;
+  logic [HOT_BANKS-1:0][HOT_BANK_ADDR_W-1:0] hot_rd_addr;
+  logic [HOT_BANKS-1:0][HOT_CODEWORDS-1:0] hot_rd_check;
+  logic [HOT_BANKS-1:0][AXI_DATA_W-1:0] hot_rd_data_q;
+  logic [HOT_BANKS-1:0] hot_rd_ue_q;
 
   fsh_issue #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
@@ -80,9 +85,9 @@ module tb_rob;
   ) u_issue (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .idx_issue_row_valid    (row_valid_q),
-      .issue_idx_row_ready    (issue_idx_row_ready),
-      .idx_issue_row          (row_data_q),
+      .hot_issue_row_valid    (row_valid_q),
+      .issue_hot_row_ready    (issue_hot_row_ready),
+      .hot_issue_row          (row_data_q),
       .cmd_issue_creq_valid   (cmd_creq_valid_q),
       .issue_cmd_creq_ready   (issue_cmd_creq_ready),
       .cmd_issue_creq         (cmd_creq_q),
@@ -131,6 +136,11 @@ module tb_rob;
       .spad_rob_granted       (granted_out),
       .spad_rob_written       (written_out),
       .rob_cmd_stray          (stray),
+      .rob_hot_rd_en          (hot_rd_en),
+      .rob_hot_rd_addr        (hot_rd_addr),
+      .rob_hot_rd_check       (hot_rd_check),
+      .hot_rob_rd_data        (hot_rd_data_q),
+      .hot_rob_rd_ue          (hot_rd_ue_q),
       .issue_rob_alloc_valid  (alloc_valid),
       .issue_rob_alloc        (alloc),
       .issue_rob_burst_valid  (burst_valid),
@@ -170,6 +180,8 @@ module tb_rob;
   int ctl_pct;
   int stray_pct;
   int bag_lag;
+  int hot_pct;
+  int hot_ue_pct;
 
   // Work: bags and rows in request order
   typedef struct {
@@ -200,6 +212,8 @@ module tb_rob;
     err_e err;
     logic [31:0] weight;
     int bag;
+    bit hit;
+    int hot_beat;
   } row_s;
 
   bag_s bags[$];
@@ -268,7 +282,7 @@ module tb_rob;
   function automatic bit row_rd_err(int r);
     longint unsigned first;
     longint unsigned last;
-    if (rows[r].poison) return 1'b0;
+    if (rows[r].poison || rows[r].hit) return 1'b0;
     first = rows[r].addr / BEAT_BYTES;
     last = (rows[r].addr + longint'(row_bytes(bags[rows[r].bag].fmt, bags[rows[r].bag].dim)) - 1) /
         BEAT_BYTES;
@@ -291,6 +305,154 @@ module tb_rob;
     end
     return n;
   endfunction
+
+  // Pinned rows: a copy of their beats taken when memory held other data, so
+  // that a hit read from memory instead of the cache shows in the data.
+  function automatic logic [7:0] hot_byte(longint unsigned addr);
+    return mem_byte(addr) ^ 8'h5a;
+  endfunction
+
+  typedef struct {
+    int beat;
+    int beats;
+    int offset;
+    int payload;
+    int hits;
+  } pin_s;
+
+  pin_s pins[longint];
+  logic [AXI_DATA_W-1:0] hot_mem[int];
+  logic [HOT_CODEWORDS-1:0] hot_double[int];
+  int hot_checks[int];
+  int hot_fill;
+  int hot_rows = 0;
+  int hot_pieces = 0;
+  int hot_ue_pieces = 0;
+  int hot_pins_ue_checked = 0;
+  int hot_pins_ue_unchecked = 0;
+  int hot_unchecked_reads = 0;
+
+  function automatic longint pin_key(longint unsigned addr, fmt_e fmt, int d);
+    return (longint'(addr[47:0]) << 8) | (longint'(fmt) << 4) | longint'(d / 16 - 1);
+  endfunction
+
+  // Empty the cache between phases, when no row is in flight
+  function automatic void hot_clear();
+    pins.delete();
+    hot_mem.delete();
+    hot_double.delete();
+    hot_checks.delete();
+    hot_fill = 0;
+  endfunction
+
+  // Pin a row on its first hit and return its first beat, or -1 when the cache is full
+  function automatic int hot_pin(longint unsigned addr, fmt_e fmt, int d);
+    longint key;
+    pin_s pn;
+    int taken;
+    key = pin_key(addr, fmt, d);
+    if (pins.exists(key)) begin
+      pins[key].hits++;
+      return pins[key].beat;
+    end
+    pn.offset = int'(addr % BEAT_BYTES);
+    pn.payload = payload_bytes(fmt, d);
+    pn.beats = (pn.offset + row_bytes(fmt, d) + BEAT_BYTES - 1) / BEAT_BYTES;
+    taken = (pn.beats + 1) / 2 * 2;
+    if (hot_fill + taken > HOT_BEATS_MAX) return -1;
+    pn.beat = hot_fill;
+    pn.hits = 1;
+    hot_fill += taken;
+    for (int i = 0; i < taken; i++) begin
+      logic [AXI_DATA_W-1:0] beat;
+      beat = '0;
+      if (i < pn.beats) begin
+        for (int k = 0; k < BEAT_BYTES; k++) begin
+          beat[8*k+:8] = hot_byte((addr / BEAT_BYTES + longint'(i)) * BEAT_BYTES + longint'(k));
+        end
+      end
+      hot_mem[pn.beat+i] = beat;
+      hot_double[pn.beat+i] = '0;
+      hot_checks[pn.beat+i] = 0;
+    end
+
+    // Put a double error into a codeword of row elements, or into one that
+    // holds only other bytes (a neighbour, the scale and bias, the tail)
+    if ($urandom_range(0, 99) < hot_ue_pct) begin
+      int words[$];
+      bit checked;
+      checked = ($urandom_range(0, 1) == 0);
+      for (int w = 0; w < pn.beats * HOT_CODEWORDS; w++) begin
+        if ((w * 8 >= pn.offset && w * 8 < pn.offset + pn.payload) == checked) words.push_back(w);
+      end
+      if (words.size() > 0) begin
+        int w;
+        w = words[$urandom_range(0, words.size() - 1)];
+        hot_double[pn.beat+w/HOT_CODEWORDS][w%HOT_CODEWORDS] = 1'b1;
+        if (checked) hot_pins_ue_checked++;
+        else hot_pins_ue_unchecked++;
+      end
+    end
+    pins[key] = pn;
+    return pn.beat;
+  endfunction
+
+  // Scale and bias of a pinned row, as the cache's side RAM returns them
+  function automatic logic [HOT_SB_W-1:0] hot_sb(longint unsigned addr, fmt_e fmt, int d);
+    logic [HOT_SB_W-1:0] sb;
+    sb = '0;
+    if (has_scale(fmt)) begin
+      for (int k = 0; k < 8; k++) begin
+        sb[8*k+:8] = hot_byte(addr + longint'(payload_bytes(fmt, d)) + longint'(k));
+      end
+    end
+    return sb;
+  endfunction
+
+  // Cache data-store read port: corrected data and the error flag a cycle
+  // after the read, held until the bank's next read
+  always @(posedge clk) begin
+    for (int b = 0; b < HOT_BANKS; b++) begin
+      if (rst_n && hot_rd_en[b]) begin
+        int beat;
+        beat = int'(hot_rd_addr[b]) * HOT_BANKS + b;
+        if (!hot_mem.exists(beat)) begin
+          fail($sformatf("cache read of beat %0d, which holds no pinned row", beat));
+          hot_rd_data_q[b] <= 'x;
+          hot_rd_ue_q[b]   <= 1'bx;
+        end else begin
+          hot_rd_data_q[b] <= hot_mem[beat];
+          hot_rd_ue_q[b]   <= |(hot_double[beat] & hot_rd_check[b]);
+          if (|(hot_double[beat] & ~hot_rd_check[b])) hot_unchecked_reads++;
+          for (int w = 0; w < HOT_CODEWORDS; w++) begin
+            if (hot_rd_check[b][w]) hot_checks[beat*HOT_CODEWORDS+w]++;
+          end
+        end
+      end else if (rst_n && (hot_rd_check[b] != '0)) begin
+        fail($sformatf("cache bank %0d codewords checked without a read", b));
+      end
+    end
+  end
+
+  // Every codeword of row elements is checked once per hit, and no other one
+  task automatic hot_check_counts();
+    foreach (pins[key]) begin
+      for (int w = 0; w < pins[key].beats * HOT_CODEWORDS; w++) begin
+        int want;
+        int got;
+        want = (w * 8 >= pins[key].offset && w * 8 < pins[key].offset + pins[key].payload) ?
+            pins[key].hits : 0;
+        got = hot_checks.exists(pins[key].beat * HOT_CODEWORDS + w) ?
+            hot_checks[pins[key].beat*HOT_CODEWORDS+w] : 0;
+        if (got != want) begin
+          fail($sformatf(
+               "pinned row at beat %0d (offset %0d, %0d payload bytes): codeword %0d checked %0d times, expected %0d",
+               pins[key].beat, pins[key].offset, pins[key].payload, w, got, want));
+          return;
+        end
+      end
+    end
+  endtask
 
   // Add a bag and its rows
   task automatic add_bag(int job, int sample, int feature, int last_feature, bit last_sample,
@@ -333,6 +495,23 @@ module tb_rob;
       rw.err = rw.poison ? ERR_IDX_RANGE : ERR_NONE;
       rw.weight = $urandom();
       rw.bag = bi;
+      rw.hit = 1'b0;
+      rw.hot_beat = 0;
+
+      // Hits go to four pinned rows of each format and D, one at every granule offset
+      if ((feature != 0) && !rw.poison && ($urandom_range(0, 99) < hot_pct)) begin
+        longint unsigned hot_addr;
+        int beat;
+        hot_addr = 64'h90_0000_0000 + longint'(fmt) * 64'h100_0000 + longint'(d) * 64'h1000 +
+            longint'($urandom_range(0, 3)) * 16;
+        beat = hot_pin(hot_addr, fmt, d);
+        if (beat >= 0) begin
+          rw.addr = hot_addr;
+          rw.hit = 1'b1;
+          rw.hot_beat = beat;
+          hot_rows++;
+        end
+      end
       rows.push_back(rw);
     end
   endtask
@@ -355,8 +534,9 @@ module tb_rob;
     end
   endtask
 
-  // Row request in the interface format
-  function automatic rowreq_t make_rowreq(int r);
+  // Row request as the cache passes it on
+  function automatic hotreq_t make_rowreq(int r);
+    hotreq_t h;
     rowreq_t q;
     bag_s b;
     int off;
@@ -366,6 +546,9 @@ module tb_rob;
     pay = payload_bytes(b.fmt, b.dim);
     q = '0;
     q.addr = rows[r].addr[ADDR_W-1:0];
+    q.fmt = b.fmt;
+    q.dim = DIM_W'(b.dim / 16 - 1);
+    q.hot_lookup = (b.feature != 0);
     q.beats = ROW_BEATS_W'((off + row_bytes(b.fmt, b.dim) + BEAT_BYTES - 1) / BEAT_BYTES);
     q.poison = rows[r].poison;
     q.err = rows[r].err;
@@ -373,7 +556,14 @@ module tb_rob;
     q.sb_en = has_scale(b.fmt);
     q.sb_beat = ROW_BEATS_W'((off + pay) / BEAT_BYTES);
     q.sb_word = 3'(((off + pay) % BEAT_BYTES) / 8);
-    return q;
+    h = '0;
+    h.req = q;
+    if (rows[r].hit) begin
+      h.hit  = 1'b1;
+      h.beat = HOT_BEAT_W'(rows[r].hot_beat);
+      h.sb   = hot_sb(rows[r].addr, b.fmt, b.dim);
+    end
+    return h;
   endfunction
 
   function automatic bag_t make_bag(int bi);
@@ -410,7 +600,7 @@ module tb_rob;
         bags[bag_ptr].sent = 1'b1;
         bag_ptr++;
       end
-      if (row_valid_q && issue_idx_row_ready) begin
+      if (row_valid_q && issue_hot_row_ready) begin
         row_ptr++;
       end
 
@@ -430,7 +620,7 @@ module tb_rob;
       end
 
       // The last row of a bag waits for the bag token
-      if (!row_valid_q || issue_idx_row_ready) begin
+      if (!row_valid_q || issue_hot_row_ready) begin
         if ((row_ptr < rows.size()) && ($urandom_range(
                 0, 99
             ) >= row_stall_pct) &&
@@ -792,6 +982,27 @@ module tb_rob;
       gran = (off / 16) % 4;
       poison = b.poison || rows[r].poison || row_rd_err(r);
       err = err_merge(err_merge(b.err, rows[r].err), row_rd_err(r) ? ERR_RD : ERR_NONE);
+
+      // A hit piece fails on a double error in a codeword of its own elements
+      if (rows[r].hit) begin
+        int first_byte;
+        int last_byte;
+        bit ue;
+        first_byte = int'(rows[r].addr % BEAT_BYTES) + p * piece_bytes(b.fmt);
+        last_byte = int'(rows[r].addr % BEAT_BYTES) +
+            ((payload_bytes(b.fmt, d) < (p + 1) * piece_bytes(b.fmt)) ?
+             payload_bytes(b.fmt, d) : (p + 1) * piece_bytes(b.fmt)) - 1;
+        ue = 1'b0;
+        for (int w = first_byte / 8; w <= last_byte / 8; w++) begin
+          if (hot_double[rows[r].hot_beat+w/HOT_CODEWORDS][w%HOT_CODEWORDS]) ue = 1'b1;
+        end
+        hot_pieces++;
+        if (ue) begin
+          hot_ue_pieces++;
+          poison = 1'b1;
+          err = err_merge(err, ERR_ECC_UE);
+        end
+      end
       wrong = "";
       if (pc.ctl.empty !== 1'b0) wrong = $sformatf("empty (expected 0, actual %0d)", pc.ctl.empty);
       else if (pc.ctl.chunk !== CHUNK_W'(chunk))
@@ -881,10 +1092,12 @@ module tb_rob;
         span = elems * elem_bytes_x2(b.fmt) / 2;
         src = rows[r].addr + longint'(p * piece_bytes(b.fmt));
         for (int k = 0; k < span; k++) begin
-          if (pc.data[8*(gran*16+k)+:8] !== mem_byte(src + longint'(k))) begin
+          logic [7:0] want;
+          want = rows[r].hit ? hot_byte(src + longint'(k)) : mem_byte(src + longint'(k));
+          if (pc.data[8*(gran*16+k)+:8] !== want) begin
             fail($sformatf(
-                 "bag %0d (%s, D %0d) row %0d piece %0d: data byte %0d (expected %h, actual %h)",
-                 bi, b.fmt.name(), d, r - b.row0, p, k, mem_byte(src + longint'(k)),
+                 "bag %0d (%s, D %0d) row %0d piece %0d%s: data byte %0d (expected %h, actual %h)",
+                 bi, b.fmt.name(), d, r - b.row0, p, rows[r].hit ? " (hit)" : "", k, want,
                  pc.data[8*(gran*16+k)+:8]));
             break;
           end
@@ -893,7 +1106,9 @@ module tb_rob;
           longint unsigned sa;
           logic [63:0] sb;
           sa = rows[r].addr + longint'(payload_bytes(b.fmt, d));
-          for (int k = 0; k < 8; k++) sb[8*k+:8] = mem_byte(sa + longint'(k));
+          for (int k = 0; k < 8; k++) begin
+            sb[8*k+:8] = rows[r].hit ? hot_byte(sa + longint'(k)) : mem_byte(sa + longint'(k));
+          end
           if ({pc.bias, pc.scale} !== sb)
             fail($sformatf("bag %0d row %0d scale and bias", bi, r - b.row0));
         end
@@ -1012,6 +1227,7 @@ module tb_rob;
     while ((ctl_issued != ctl_done) && (cycle - start <= limit)) @(posedge clk);
     if (ctl_issued != ctl_done) fail($sformatf("%0d control reads open", ctl_issued - ctl_done));
     repeat (20) @(posedge clk);
+    hot_check_counts();
     $display("rob: phase %s done in %0d cycles, %0d pieces, %0d errors so far", name,
              cycle - start, pieces_seen - pieces0, errors);
   endtask
@@ -1030,6 +1246,9 @@ module tb_rob;
     ctl_pct = 0;
     stray_pct = 0;
     bag_lag = 0;
+    hot_pct = 0;
+    hot_ue_pct = 0;
+    hot_clear();
   endtask
 
   // Phases
@@ -1042,6 +1261,8 @@ module tb_rob;
     ctl_pct   = 30;
     stray_pct = 5;
     bag_lag   = 2;
+    hot_pct = 20;
+    hot_ue_pct = 10;
     for (int s = 0; s < samples;) begin
       int job;
       int n;
@@ -1065,6 +1286,44 @@ module tb_rob;
     end
     $display("rob: %0d FP8 rows cross a 4 KB page", fp8_split_rows(row_ptr));
     run_phase("mixed", 200000);
+  endtask
+
+  // Hits among misses in every format, at every granule offset, with double
+  // errors inside and outside the row's elements
+  task automatic phase_hot();
+    fmt_e fmts[];
+    int dims[6] = '{16, 32, 64, 96, 176, 256};
+    int rows0;
+    int pieces0;
+    int ue0;
+    set_defaults();
+    ctl_pct = 10;
+    hot_pct = 60;
+    hot_ue_pct = 25;
+    fmts = new[1];
+    rows0 = hot_rows;
+    pieces0 = hot_pieces;
+    ue0 = hot_ue_pieces;
+    for (int f = 0; f < 7; f++) begin
+      fmts[0] = fmt_e'(f);
+      foreach (dims[i]) begin
+        int job;
+        job = next_job++ % MAX_JOBS;
+        for (int s = 0; s < 3; s++) add_sample(job, s == 2, 3, MODE_SUM, dims[i], fmts, 1, 8, 0, 0);
+      end
+    end
+
+    // Failing beats under some hit rows, which must not be read
+    for (int i = row_ptr; i < rows.size(); i++) begin
+      if (rows[i].hit && ($urandom_range(0, 99) < 10)) err_beat[rows[i].addr/BEAT_BYTES] = 1'b1;
+    end
+    $display("rob: %0d hit rows, %0d cache beats pinned, %0d pins with a double error among their elements, %0d outside them",
+             hot_rows - rows0, hot_fill, hot_pins_ue_checked, hot_pins_ue_unchecked);
+    run_phase("hot", 200000);
+    $display("rob: %0d hit pieces checked, %0d poisoned by a double error, %0d cache reads past an unchecked double error",
+             hot_pieces - pieces0, hot_ue_pieces - ue0, hot_unchecked_reads);
+    if (hot_ue_pieces == ue0) fail("no hit piece was poisoned");
+    if (hot_unchecked_reads == 0) fail("no read passed an unchecked double error");
   endtask
 
   task automatic phase_split();
@@ -1389,6 +1648,7 @@ module tb_rob;
 
     if (want(phases, "mixed")) phase_mixed(300);
     if (want(phases, "ctl_shared")) phase_ctl_shared();
+    if (want(phases, "hot")) phase_hot();
     if (want(phases, "split")) phase_split();
     if (want(phases, "int8_d16")) phase_int8_d16();
     if (want(phases, "slverr_last")) phase_slverr_last();
@@ -1419,6 +1679,8 @@ module tb_rob;
     $display("rob: %0d strays flagged, %0d control reads, %0d row and control addresses",
              strays_seen, ctl_done, ar_count);
     $display("rob: %0d FP8 pieces checked", fp8_pieces);
+    $display("rob: %0d hit rows, %0d hit pieces checked, %0d poisoned by the cache", hot_rows,
+             hot_pieces, hot_ue_pieces);
     if (errors == 0) $display("PASS rob");
     else $display("FAIL rob: %0d errors", errors);
     $finish;

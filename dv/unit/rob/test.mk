@@ -13,7 +13,7 @@ ROB_CHK    := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_rr_arb_ch
 ROB_TB     := $(ROB_DIR)/tb_rob.sv
 # Build name, parameters, then seed:phases runs
 ROB_CONFIGS := two:-GNUM_RD_PORTS=2:-GIDS_PER_PORT=64:1=all:2=mixed \
-               one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed,ctl_shared
+               one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed,ctl_shared,hot
 
 .PHONY: test-rob
 test-rob:
