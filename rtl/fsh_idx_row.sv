@@ -337,13 +337,13 @@ module fsh_idx_row
     row_push.fmt        = row_fmt_q4;
     row_push.dim        = row_dim_q4;
     row_push.hot_lookup = row_hot_q4;
-    row_push.beats   = ROW_BEATS_W'(row_end >> BEAT_OFFSET_W) + ROW_BEATS_W'(1);
-    row_push.poison  = row_poison_q4;
-    row_push.err     = row_err_q4;
-    row_push.weight  = row_weight_q4;
-    row_push.sb_en   = fmt_quantized(row_fmt_q4);
-    row_push.sb_beat = '0;
-    row_push.sb_word = '0;
+    row_push.beats      = ROW_BEATS_W'(row_end >> BEAT_OFFSET_W) + ROW_BEATS_W'(1);
+    row_push.poison     = row_poison_q4;
+    row_push.err        = row_err_q4;
+    row_push.weight     = row_weight_q4;
+    row_push.sb_en      = fmt_quantized(row_fmt_q4);
+    row_push.sb_beat    = '0;
+    row_push.sb_word    = '0;
     if (row_push.sb_en) begin
       row_push.sb_beat = ROW_BEATS_W'(scale_offset >> BEAT_OFFSET_W);
       row_push.sb_word = scale_offset[BEAT_OFFSET_W-1:3];

@@ -45,7 +45,7 @@ Port                       Dir    Type             Description
 ``idx_issue_creq``         out    ``creq_t`` x 3
 ``rob_ctl_resp_valid``     in     1                control read beat, no ready
 ``rob_ctl_resp``           in     ``cresp_t``
-``idx_issue_row_valid``    out    1                row request
+``idx_issue_row_valid``    out    1                row request, to the hot-row cache lookup
 ``issue_idx_row_ready``    in     1
 ``idx_issue_row``          out    ``rowreq_t``
 ``idx_rob_bag_valid``      out    1                bag token
@@ -196,6 +196,9 @@ An FP8 row is D bytes with no scale or bias, so its pitch is D and
 Field                     Value
 ========================  =======================================================
 ``addr``                  ``base + index * pitch``, or the dense row address
+``fmt``, ``dim``          the table's format (BF16 or FP32 for the dense row) and the
+                          job's dim code
+``hot_lookup``            the job's ``hot_lookup`` for table rows, 0 for the dense row
 ``beats``                 beats from the beat holding ``addr`` to the row's last byte,
                           ceil((o + ``row_bytes``) / 64) at byte offset o in the beat
 ``sb_en``                 set for INT8 and INT4 rows, clear for every other format
@@ -204,6 +207,12 @@ Field                     Value
 ``weight``                the weight in weighted-sum mode, 1.0 otherwise
 ``poison``, ``err``       set as described below
 ========================  =======================================================
+
+The format, dim code and lookup flag ride along the row pipeline. The lookup
+flag is kept per job slot next to ``dense_addr`` and is read when the row
+enters the pipeline, so the row record queue does not carry it. The hot-row
+cache downstream looks up only requests with ``hot_lookup`` set that are not
+poisoned.
 
 An index from a failed read gives ``RD_ERR`` and is not range-checked. An
 index that is negative, at or above 2^32 or at or above ``rows`` gives
@@ -363,5 +372,6 @@ Suite              Content
 
 Every suite prints the rows it compared for each format, and a wrong row
 request is reported with its format, its D and the first field that
-differs. Bags longer than about 5,000 lookups are not simulated. The
+differs. The model sets ``hot_lookup`` in two jobs of every three, so both
+values of the lookup flag are compared in every suite. Bags longer than about 5,000 lookups are not simulated. The
 counters that carry lengths and beat counts are sized for 2^32 - 1 lookups.

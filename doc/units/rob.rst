@@ -4,7 +4,9 @@ Row request issuer and reorder buffer
 
 The issuer (``fsh_issue``) turns row requests into AXI read bursts and the
 reorder buffer (``fsh_rob``) lands the returning beats and releases every row
-as a sequence of pieces in bag order. Together they keep the read ports
+as a sequence of pieces in bag order. Row requests reach the issuer through
+the hot-row cache lookup as ``hotreq_t``, and a row that hits the cache is
+released from the cache's data store instead of a read port's line store. Together they keep the read ports
 busy while rows of different bags return in any order. The reorder buffer
 is split into the read-data ports (``fsh_rob_rport``, one per read port) and
 the release window (``fsh_rob_win``) with its bag queue (``fsh_rob_bagq``).
@@ -34,7 +36,8 @@ row-burst IDs          IDS_PER_PORT    ID free, on the burst's RLAST
 Entries are numbered in row-request order. The port is the one with more
 free data-store beats among the ports that can take the row, and ties
 alternate. A poisoned request takes an entry but no port, no beats and no
-ID, and issues no read. A row that crosses a 4 KB page is queued once and
+ID, and issues no read. A hit (``hit`` set on a request that is not
+poisoned) is taken the same way, so it needs only a row-table entry. A row that crosses a 4 KB page is queued once and
 leaves as two bursts on the same port, the first up to the page end.
 
 Each port has a two-row queue and an address register. The concrete ID is
@@ -58,8 +61,9 @@ has room. The structs are in the issue and reorder buffer block of
 ============================  =========  ===============================================
 Signal                        Type       Meaning
 ============================  =========  ===============================================
-``issue_rob_alloc``           alloc      row-table entry, port, first beat, beats,
-                                         granule, bursts, poison, error and weight
+``issue_rob_alloc``           alloc      row-table entry, port, hit flag, first beat,
+                                         beats, granule, bursts, poison, error,
+                                         weight, and the scale and bias of a hit
 ``issue_rob_burst[p]``        burst      ID-table write after ``ARVALID`` and
                                          ``ARREADY``, also for control reads
 ``rob_issue_free``            free       entry returned, with its data-store beats
@@ -113,6 +117,59 @@ Row completion is kept in flops, one count of incomplete bursts and one
 error flag per entry. SLVERR or DECERR on any beat sets the error flag, and
 the row's pieces carry ``poison`` and ``RD_ERR``. The last burst of a row
 raises a completion event that the release window snoops one cycle later.
+
+Hot-row cache hits
+==================
+
+A hit is allocated with ``hot`` set, no bursts and no port. Its first beat
+is the cache's data-store beat of the row (``hotreq_t.beat``), and ``beats``
+is the row's beat count as for a miss, because the cache keeps the row at
+its byte offset in the same number of beats. The allocation field ``beat``
+is ``ROB_FIRST_BEAT_W`` (10) bits wide to hold either kind of beat, and a
+line-store beat uses its low 9 bits. With no bursts the entry counts as
+arrived from allocation, as a poisoned row does, but its pieces are read.
+Its free carries ``data`` clear, so it returns no line-store beats.
+
+The scale and bias of a hit come from the lookup (``hotreq_t.sb``) and are
+written at allocation into a scale-and-bias RAM of the reorder buffer,
+indexed by entry, which only the allocation writes. Every hit writes it, and
+only INT8 and INT4 pieces read it, at release like the ports' RAMs.
+
+The cache's data store has four banks by beat mod 4, like a line store,
+and its read data arrive in the cycle after the read and are held until the
+bank's next read. A hit piece therefore reads its beats in the selection
+cycle through ``rob_hot_rd_en`` and ``rob_hot_rd_addr`` and takes them in the
+same release stages as a line-store piece, with the same latency and under
+the same ``pool_pipe_en``, so the dequantizer cannot tell the two apart.
+
+=====================  ====  ==========================  ===========================================
+Port                   Dir   Width                       Meaning
+=====================  ====  ==========================  ===========================================
+``rob_hot_rd_en``      out   ``HOT_BANKS``               read bank b
+``rob_hot_rd_addr``    out   ``HOT_BANKS`` x 8           beat / 4 of the beat read from bank b
+``rob_hot_rd_check``   out   ``HOT_BANKS`` x 8           codewords of bank b to check
+``hot_rob_rd_data``    in    ``HOT_BANKS`` x 512         corrected beat, a cycle after the read
+``hot_rob_rd_ue``      in    ``HOT_BANKS``               a checked codeword was uncorrectable
+=====================  ====  ==========================  ===========================================
+
+Codeword k of a beat is bytes 8k to 8k + 7. A piece checks the codewords
+that hold the row's element bytes within the piece, from its first byte
+(``gran`` times 16 in its first beat) to the end of the piece or of the
+elements, whichever comes first. The window computes that end per slot from
+the format, D and piece number (``check_end`` of the read). Over the pieces
+of a row every element codeword is checked exactly once. The scale and bias
+bytes, bytes before the row's first byte and bytes past its last element
+are never checked. When ``hot_rob_rd_ue`` is set on a bank that the piece
+read, the piece leaves with ``poison`` set and ``ECC_UE`` merged into its
+error, lowest code first.
+
+Note that the poison is per piece. The pooling unit keeps poison per
+accumulator, that is per chunk, and the scratchpad counts a poisoned bag
+from the flag of its last chunk. A double error in a bag with more than one
+chunk therefore turns only the chunk that holds the piece into NaN, and the
+bag is counted in ``CQ_POISONED`` only when that chunk is the last one.
+The specification asks for the whole bag, so this is an open issue of the
+pooling unit and the scratchpad.
 
 Window admission
 ================
@@ -290,7 +347,7 @@ Unit test
 
 ``make test-rob`` builds the issuer and reorder buffer with two ports and 64
 IDs (all phases with seed 1, the mixed phase with seed 2) and with one port
-and four IDs (mixed and ctl_shared phases, seed 3). The testbench checks
+and four IDs (mixed, ctl_shared and hot phases, seed 3). The testbench checks
 every piece against a model written from the specification. Its pooling
 model writes a bag's vector 20 enabled cycles after the bag's last piece
 (``+write_lat``), and its scratchpad grants the slot of sample s + 2 a fixed
@@ -303,7 +360,14 @@ mixed             random formats (all seven), D, modes, bag sizes,
                   poisoned requests and bags, failed beats shared by two
                   rows, out-of-order and interleaved return, address and
                   pipeline stalls, control reads on all requesters, stray
-                  beats
+                  beats, and 20% of the table rows hitting the cache until
+                  it is full
+hot               every format at D = 16, 32, 64, 96, 176 and 256, 60% of
+                  the table rows hitting four pinned rows of each format
+                  and D (one at each granule offset), a quarter of the
+                  pinned rows with a double error in a codeword of their
+                  elements or in one outside them, and failing memory
+                  beats under hit rows
 ctl_shared        two control bursts on one command tag split at 4 KB and
                   three on one index tag, eight of each, among other tags'
                   beats and row traffic
@@ -323,6 +387,16 @@ starve            first table row of samples 0 and 1 returned 3,000 cycles
 far_ahead         a 600-row bag with tokens ahead of allocation
 ================  ==========================================================
 
+The testbench models the cache's read port as an array of pinned beats
+with a double-error flag per codeword. It answers a read a cycle later with
+the beat and with ``ue`` for a flagged codeword that the read checks, and
+holds both until the bank's next read. The pinned copies hold other bytes
+than memory, so a hit released from memory would fail the data check. At
+the end of each phase every codeword of a pinned row must have been checked
+once per hit if it holds the row's elements and never otherwise. The hot
+phase fails unless a hit piece is poisoned and a read passes an unchecked
+double error.
+
 The testbench computes the row size, the pieces and their byte offsets for
 all seven formats. Every piece of a row without a scale and bias must carry
 a scale and bias of zero, and a wrong piece is reported with its format, D
@@ -333,6 +407,15 @@ an FP8 row crosses a page, and each run prints how many FP8 rows cross a
 page and how many FP8 pieces it checked. The issuer's checker
 ``fsh_issue_chk`` is bound in both builds, so its row burst assertions run
 on every row.
+
+The checkers assert that a hit takes no port queue, no ID and no burst, is
+allocated without bursts, port or poison, and gets no read beat, that its
+entry returns no line-store beats, and that the cache is read only in an
+enabled selection of a hit piece, never with a line-store read, with the
+piece in the first release stage in the next cycle and codewords checked
+only on banks read. The proof harnesses that hold the issuer and the reorder
+buffer send no hits and tie the cache's read data and error flags to zero,
+so the proofs cover misses only.
 
 ``make test-rob_gather`` measures release throughput with 180 to 220 cycles
 of memory latency, random return order and 10% address stalls, with seed 4.
