@@ -31,6 +31,7 @@ module fml_id_top
   logic idx_issue_row_valid;
   logic issue_idx_row_ready;
   rowreq_t idx_issue_row;
+  hotreq_t hot_issue_row;
   logic [P-1:0] m_axi_rd_arvalid;
   logic [P-1:0][ADDR_W-1:0] m_axi_rd_araddr;
   logic [P-1:0][AXI_ID_W-1:0] m_axi_rd_arid;
@@ -64,6 +65,9 @@ module fml_id_top
         ROW_BEATS_W'(1) : any_row_beats;
     idx_issue_row.poison = any_row_poison;
   end
+
+  // Every request misses the hot-row cache
+  assign hot_issue_row = '{req: idx_issue_row, hit: 1'b0, beat: '0, sb: '0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,9 +116,9 @@ module fml_id_top
   ) u_issue (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .idx_issue_row_valid    (idx_issue_row_valid),
-      .issue_idx_row_ready    (issue_idx_row_ready),
-      .idx_issue_row          (idx_issue_row),
+      .hot_issue_row_valid    (idx_issue_row_valid),
+      .issue_hot_row_ready    (issue_idx_row_ready),
+      .hot_issue_row          (hot_issue_row),
       .cmd_issue_creq_valid   (1'b0),
       .issue_cmd_creq_ready   (),
       .cmd_issue_creq         ('0),
@@ -241,8 +245,8 @@ module fml_id_top
     else settled_q <= 1'b1;
   end
 
-  function automatic logic row_ok(rowreq_t row);
-    return row.beats != '0 && int'(row.beats) <= ROW_BEATS_MAX;
+  function automatic logic row_ok(hotreq_t row);
+    return row.req.beats != '0 && int'(row.req.beats) <= ROW_BEATS_MAX && !row.hit;
   endfunction
 
   function automatic logic queued_ok(queued_t row);

@@ -7,6 +7,6 @@ chformal -remove a:src=fml_id_chk.sv:*
 # Free the read data and the scale and bias words, and map the window's
 # small arrays to flops, because the SMT back end sees a loop through the
 # slot array's read ports that the netlist does not have
-cutpoint t:$mem_v2 n:*g_bank* n:*u_scale_bias* %u %i
+cutpoint t:$mem_v2 n:*g_bank* n:*u_scale_bias* %u n:*u_hot_scale_bias* %u %i
 memory_map t:$mem_v2 n:*u_win.slot_* %i
 opt -fast

@@ -36,6 +36,7 @@ module fml_rob_top
   logic idx_issue_row_valid;
   logic issue_idx_row_ready;
   rowreq_t idx_issue_row;
+  hotreq_t hot_issue_row;
   logic idx_rob_bag_valid;
   logic rob_idx_bag_ready;
   bag_t idx_rob_bag;
@@ -169,6 +170,9 @@ module fml_rob_top
 
   assign pool_pipe_en = any_pipe_en;
 
+  // Every request misses the hot-row cache
+  assign hot_issue_row = '{req: idx_issue_row, hit: 1'b0, beat: '0, sb: '0};
+
   /* verilator lint_off PINCONNECTEMPTY */
   fsh_issue #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
@@ -176,9 +180,9 @@ module fml_rob_top
   ) u_issue (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .idx_issue_row_valid    (idx_issue_row_valid),
-      .issue_idx_row_ready    (issue_idx_row_ready),
-      .idx_issue_row          (idx_issue_row),
+      .hot_issue_row_valid    (idx_issue_row_valid),
+      .issue_hot_row_ready    (issue_idx_row_ready),
+      .hot_issue_row          (hot_issue_row),
       .cmd_issue_creq_valid   (1'b0),
       .issue_cmd_creq_ready   (),
       .cmd_issue_creq         ('0),
@@ -225,6 +229,11 @@ module fml_rob_top
       .spad_rob_granted       (spad_rob_granted),
       .spad_rob_written       (spad_rob_written),
       .rob_cmd_stray          (),
+      .rob_hot_rd_en          (),
+      .rob_hot_rd_addr        (),
+      .rob_hot_rd_check       (),
+      .hot_rob_rd_data        ('0),
+      .hot_rob_rd_ue          ('0),
       .issue_rob_alloc_valid  (issue_rob_alloc_valid),
       .issue_rob_alloc        (issue_rob_alloc),
       .issue_rob_burst_valid  (issue_rob_burst_valid),
@@ -325,8 +334,8 @@ module fml_rob_top
   count_t rows_ahead_count;
   seq_t tail_seq;
   seq_t rows_ahead;
-  rowreq_t skid_out_row;
-  rowreq_t skid_hold_row;
+  hotreq_t skid_out_row;
+  hotreq_t skid_hold_row;
 
   // Records of the checker
   logic [BAGS-1:0] rec_valid;
@@ -487,10 +496,10 @@ module fml_rob_top
       assert (!u_issue.u_row_skid.skid_in_ready_q || !u_issue.u_row_skid.skid_hold_valid_q);
       assert (!u_issue.u_row_skid.skid_hold_valid_q || u_issue.u_row_skid.skid_out_valid_q);
       if (u_issue.u_row_skid.skid_out_valid_q) begin
-        assert (skid_out_row.weight == gen_tag_q - 32'(skid_rows));
+        assert (skid_out_row.req.weight == gen_tag_q - 32'(skid_rows) && !skid_out_row.hit);
       end
       if (u_issue.u_row_skid.skid_hold_valid_q) begin
-        assert (skid_hold_row.weight == gen_tag_q - 32'd1);
+        assert (skid_hold_row.req.weight == gen_tag_q - 32'd1 && !skid_hold_row.hit);
       end
       assert (gen_tag_q == u_rob.u_win.alloc_row_q[31:0] +
               32'(u_issue.issue_rob_alloc_valid_q) + 32'(skid_rows));
