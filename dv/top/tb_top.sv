@@ -8,13 +8,17 @@ module tb_top
     parameter int IDS_PER_PORT = DEFAULT_IDS_PER_PORT,
     parameter int ARRAY_N      = DEFAULT_ARRAY_N,
     parameter int D_MAX        = DEFAULT_D_MAX,
-    parameter int F_MAX        = DEFAULT_F_MAX
+    parameter int F_MAX        = DEFAULT_F_MAX,
+    parameter int HOT_SETS     = DEFAULT_HOT_SETS,
+    parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
 );
 
   // Register map of the interface specification
   localparam bit [11:0] REG_ID = 12'h000;
   localparam bit [11:0] REG_BUILD0 = 12'h004;
   localparam bit [11:0] REG_BUILD1 = 12'h008;
+  localparam bit [11:0] REG_BUILD2 = 12'h00C;
   localparam bit [11:0] REG_CTRL = 12'h010;
   localparam bit [11:0] REG_STATUS = 12'h014;
   localparam bit [11:0] REG_RING_BASE_LO = 12'h020;
@@ -37,6 +41,14 @@ module tb_top
   localparam bit [11:0] REG_ECC_UNCORRECTED = 12'h078;
   localparam bit [11:0] REG_CYCLE_LO = 12'h080;
   localparam bit [11:0] REG_CYCLE_HI = 12'h084;
+  localparam bit [11:0] REG_HOT_LOOKUPS = 12'h090;
+  localparam bit [11:0] REG_HOT_HITS = 12'h094;
+  localparam bit [11:0] REG_HOT_ENTRIES = 12'h098;
+  localparam bit [11:0] REG_HOT_FILL = 12'h09C;
+  localparam bit [11:0] REG_HOT_ECC_CORRECTED = 12'h0A0;
+  localparam bit [11:0] REG_HOT_ECC_UNCORR = 12'h0A4;
+  localparam bit [11:0] REG_HOT_TAG_PARITY = 12'h0A8;
+  localparam bit [11:0] REG_HOT_INJECT = 12'h0AC;
 
   localparam bit [31:0] ID_VALUE = 32'h4653_4801;
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
@@ -45,6 +57,26 @@ module tb_top
   localparam bit [31:0] STATUS_IDLE = 32'h1;
   localparam bit [31:0] ECC_INJECT_ARM = 32'h1_0000;
   localparam bit [31:0] ECC_INJECT_MASK = 32'h3_7F7F;
+  localparam bit [31:0] HOT_INJECT_MASK = 32'h7F_7F7F;
+  localparam bit [31:0] BUILD2_VALUE = {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)};
+  localparam string HOT_REG_NAMES[HOT_REGS] = '{
+      "HOT_LOOKUPS",
+      "HOT_HITS",
+      "HOT_ENTRIES",
+      "HOT_FILL",
+      "HOT_ECC_CORRECTED",
+      "HOT_ECC_UNCORR",
+      "HOT_TAG_PARITY"
+  };
+  localparam bit [31:0] CQ_INFO_USED = 32'h003F_0FFF;
+
+  // Without the cache RTL the engine has no BUILD2 or HOT_* registers, so those checks are left
+  // out and the run says so
+`ifdef FSH_HOT_RTL
+  localparam bit HOT_RTL = 1'b1;
+`else
+  localparam bit HOT_RTL = 1'b0;
+`endif
 
   localparam int B_RELEASE_GAP = 8;
   localparam longint PROTO_ERR_LATENCY_MAX = 16;
@@ -116,6 +148,11 @@ module tb_top
       .IDS_PER_PORT(IDS_PER_PORT),
       .ARRAY_N     (ARRAY_N),
       .D_MAX       (D_MAX),
+`ifdef FSH_HOT_RTL
+      .HOT_SETS    (HOT_SETS),
+      .HOT_WAYS    (HOT_WAYS),
+      .HOT_BEATS   (HOT_BEATS),
+`endif
       .F_MAX       (F_MAX)
   ) u_dut (
       .clk             (clk),
@@ -273,6 +310,142 @@ module tb_top
       .rready     (m_axi_rd_rready),
       .rid        (m_axi_rd_rid)
   );
+
+  // Cache events judged by the testbench, each set once it has been seen
+  typedef enum int {
+    HOT_SEEN_PIN_CLEAN,
+    HOT_SEEN_PIN_INVALID,
+    HOT_SEEN_PIN_REJECTED,
+    HOT_SEEN_PIN_FULL,
+    HOT_SEEN_PIN_RD_ERR,
+    HOT_SEEN_UNPIN,
+    HOT_SEEN_UNPIN_ALL,
+    HOT_SEEN_FLIP_DATA_ONE,
+    HOT_SEEN_FLIP_DATA_TWO,
+    HOT_SEEN_FLIP_SIDE_ONE,
+    HOT_SEEN_FLIP_SIDE_TWO,
+    HOT_SEEN_FLIP_TAG_ONE,
+    HOT_SEEN_FLIP_TAG_TWO,
+    HOT_SEEN_CORRECTED,
+    HOT_SEEN_UNCORRECTED,
+    HOT_SEEN_PARITY,
+    HOT_SEEN_EVENTS
+  } hot_seen_e;
+
+  bit [HOT_SEEN_EVENTS-1:0] hot_seen;
+
+  // Mark the outcome of a pin or unpin job from its checked completion entry
+  function automatic void cover_completion(int k, bit [31:0] info);
+    bit [7:0] kind;
+    bit [7:0] errors;
+    if (k >= desc_images.size() || cq_expect[k].errors != info[7:0]) return;
+    kind = desc_images[k].data[8*10+:8];
+    errors = info[7:0];
+    if (kind == 8'd1) begin
+      if (errors == 0) hot_seen[HOT_SEEN_PIN_CLEAN] = 1'b1;
+      if (errors[1] && cq_expect[k].poisoned != 0) hot_seen[HOT_SEEN_PIN_INVALID] = 1'b1;
+      if (errors[1] && cq_expect[k].poisoned == 0) hot_seen[HOT_SEEN_PIN_REJECTED] = 1'b1;
+      if (errors[4]) hot_seen[HOT_SEEN_PIN_RD_ERR] = 1'b1;
+      if (errors[7]) hot_seen[HOT_SEEN_PIN_FULL] = 1'b1;
+    end
+    if (kind == 8'd2) hot_seen[HOT_SEEN_UNPIN] = 1'b1;
+    if (kind == 8'd3) hot_seen[HOT_SEEN_UNPIN_ALL] = 1'b1;
+  endfunction
+
+  // Mark a flip applied, by target and bit count
+  function automatic void cover_hot_flip(bit [31:0] value);
+    case (value[19:18])
+      2'd0: hot_seen[value[17] ? HOT_SEEN_FLIP_DATA_TWO : HOT_SEEN_FLIP_DATA_ONE] = 1'b1;
+      2'd1: hot_seen[value[17] ? HOT_SEEN_FLIP_SIDE_TWO : HOT_SEEN_FLIP_SIDE_ONE] = 1'b1;
+      2'd2: hot_seen[value[17] ? HOT_SEEN_FLIP_TAG_TWO : HOT_SEEN_FLIP_TAG_ONE] = 1'b1;
+      default: ;
+    endcase
+  endfunction
+
+  // Mark the error counters that the case drove above zero
+  function automatic void cover_hot_counters();
+    if (hot_regs_expect[4] != 0) hot_seen[HOT_SEEN_CORRECTED] = 1'b1;
+    if (hot_regs_expect[5] != 0) hot_seen[HOT_SEEN_UNCORRECTED] = 1'b1;
+    if (hot_regs_expect[6] != 0) hot_seen[HOT_SEEN_PARITY] = 1'b1;
+  endfunction
+
+`ifdef FSH_HOT_RTL
+  // Lookups leaving the cache for the issuer
+  logic    lookup_done;
+  hotreq_t lookup;
+  logic    lookup_hit;
+  logic    lookup_miss;
+
+  assign lookup_done = u_dut.hot_issue_row_valid && u_dut.issue_hot_row_ready;
+  assign lookup = u_dut.hot_issue_row;
+  assign lookup_hit = lookup_done && lookup.hit;
+  assign lookup_miss = lookup_done && lookup.req.hot_lookup && !lookup.hit && !lookup.req.poison;
+
+  c_hot_hit_fp32 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_FP32);
+  c_hot_hit_fp16 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_FP16);
+  c_hot_hit_bf16 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_BF16);
+  c_hot_hit_int8 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_INT8);
+  c_hot_hit_int4 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_INT4);
+  c_hot_hit_e4m3 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_FP8_E4M3);
+  c_hot_hit_e5m2 :
+  cover property (@(posedge clk) lookup_hit && lookup.req.fmt == FMT_FP8_E5M2);
+  c_hot_miss_fp32 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_FP32);
+  c_hot_miss_fp16 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_FP16);
+  c_hot_miss_bf16 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_BF16);
+  c_hot_miss_int8 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_INT8);
+  c_hot_miss_int4 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_INT4);
+  c_hot_miss_e4m3 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_FP8_E4M3);
+  c_hot_miss_e5m2 :
+  cover property (@(posedge clk) lookup_miss && lookup.req.fmt == FMT_FP8_E5M2);
+  c_hot_side_ue :
+  cover property (@(posedge clk) lookup_done && lookup.req.poison && lookup.req.err == ERR_ECC_UE);
+`endif
+
+  // The outcomes below are marked only once the testbench has judged them against the model
+  c_hot_pin_clean :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PIN_CLEAN]));
+  c_hot_pin_invalid :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PIN_INVALID]));
+  c_hot_pin_rejected :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PIN_REJECTED]));
+  c_hot_pin_full :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PIN_FULL]));
+  c_hot_pin_rd_err :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PIN_RD_ERR]));
+  c_hot_unpin :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_UNPIN]));
+  c_hot_unpin_all :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_UNPIN_ALL]));
+  c_hot_flip_data_one :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_FLIP_DATA_ONE]));
+  c_hot_flip_data_two :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_FLIP_DATA_TWO]));
+  c_hot_flip_side_one :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_FLIP_SIDE_ONE]));
+  c_hot_flip_side_two :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_FLIP_SIDE_TWO]));
+  c_hot_flip_tag_one :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_FLIP_TAG_ONE]));
+  c_hot_flip_tag_two :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_FLIP_TAG_TWO]));
+  c_hot_corrected :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_CORRECTED]));
+  c_hot_uncorrected :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_UNCORRECTED]));
+  c_hot_tag_parity :
+  cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PARITY]));
 
   // Cycle count from the release of the synchronized reset
   logic out_of_reset;
@@ -680,12 +853,12 @@ module tb_top
     prefix   = $sformatf("job %0d completion", k);
     if (tag != expected.tag)
       report_miss($sformatf("%s tag: got 0x%08h expected 0x%08h", prefix, tag, expected.tag));
-    if (info[6:0] != expected.errors)
+    if (info[7:0] != expected.errors)
       report_miss($sformatf(
-                  "%s error bits: got 0x%02h expected 0x%02h", prefix, info[6:0], expected.errors));
-    if (info[10:8] != expected.code)
+                  "%s error bits: got 0x%02h expected 0x%02h", prefix, info[7:0], expected.errors));
+    if (info[11:8] != expected.code)
       report_miss($sformatf(
-                  "%s first error code: got %0d expected %0d", prefix, info[10:8], expected.code));
+                  "%s first error code: got %0d expected %0d", prefix, info[11:8], expected.code));
     if (32'(info[21:16]) != expected.feature)
       report_miss(
           $sformatf(
@@ -701,11 +874,12 @@ module tb_top
     if (poisoned != expected.poisoned)
       report_miss($sformatf(
                   "%s poisoned bags: got %0d expected %0d", prefix, poisoned, expected.poisoned));
-    if ((info & ~32'h003F_077F) != 0 || sample[31:16] != 0)
+    if ((info & ~CQ_INFO_USED) != 0 || sample[31:16] != 0)
       report_error($sformatf(
                    "%s reserved bits set: CQ_INFO 0x%08h CQ_ERR_SAMPLE 0x%08h", prefix, info, sample
                    ));
     check_stamps(k, {start_hi, start_lo}, {end_hi, end_lo});
+    cover_completion(k, info);
   endtask
 
   longint previous_start;
@@ -773,6 +947,12 @@ module tb_top
     if (job_last_b_cycle.exists(k)) previous_written_end = end_stamp;
   endtask
 
+  // A job with a flip armed ahead of it, or after a memory patch, is rung only once every earlier
+  // job has been collected
+  function automatic bit needs_idle(int k);
+    return ecc_cases.exists(k) || hot_injects.exists(k) || patch_jobs.exists(k - 1);
+  endfunction
+
   // Software writes the descriptors into their ring slots and then rings the doorbell
   task automatic submit_jobs(int count);
     for (int k = submitted; k < count; k++) mem_image[desc_images[k].addr] = desc_images[k].data;
@@ -783,7 +963,7 @@ module tb_top
 
   // Register file checks, with ENABLE clear and the engine idle
   localparam bit [11:0] UNMAPPED[16] = '{
-      12'h00C,
+      12'h0B0,
       12'h018,
       12'h01C,
       12'h034,
@@ -888,7 +1068,34 @@ module tb_top
     reg_write(REG_ECC_UNCORRECTED, '1);
     reg_expect(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED after a write");
     reg_expect(REG_ECC_UNCORRECTED, 0, '1, "ECC_UNCORRECTED after a write");
+    if (HOT_RTL) check_hot_registers();
     if (desc_fetches != 0) report_error("descriptor read while ENABLE was clear");
+  endtask
+
+  // Cache registers: reset values, read-only fields, clearing writes and HOT_INJECT strobes
+  task automatic check_hot_registers();
+    $display("top: cache register reset values, clearing writes and HOT_INJECT strobes");
+    reg_expect(REG_BUILD2, BUILD2_VALUE, '1, "BUILD2 after reset");
+    for (int k = 0; k < HOT_REGS; k++)
+      reg_expect(REG_HOT_LOOKUPS + 12'(4 * k), 0, '1, {HOT_REG_NAMES[k], " after reset"});
+    reg_expect(REG_HOT_INJECT, 0, '1, "HOT_INJECT after reset");
+
+    // Write ones everywhere, then every field reads zero except BUILD2
+    reg_write(REG_BUILD2, '1);
+    for (int k = 0; k < HOT_REGS; k++) reg_write(REG_HOT_LOOKUPS + 12'(4 * k), '1);
+    reg_expect(REG_BUILD2, BUILD2_VALUE, '1, "BUILD2 after a write");
+    for (int k = 0; k < HOT_REGS; k++)
+      reg_expect(REG_HOT_LOOKUPS + 12'(4 * k), 0, '1, {HOT_REG_NAMES[k], " after a write"});
+
+    // Target 3 is reserved, so ARM stays set and nothing is flipped before the write of zero
+    reg_write_strb(REG_HOT_INJECT, 32'hFFFF_FFFF, 4'b0011);
+    reg_expect(REG_HOT_INJECT, 32'h0000_7F7F, '1, "HOT_INJECT with both bit fields written");
+    reg_write_strb(REG_HOT_INJECT, 32'hFFFF_FFFF, 4'b1100);
+    reg_expect(REG_HOT_INJECT, HOT_INJECT_MASK, '1, "HOT_INJECT with every field written");
+    wait_cycles(20);
+    reg_expect(REG_HOT_INJECT, HOT_INJECT_MASK, '1, "HOT_INJECT armed at the reserved target");
+    reg_write(REG_HOT_INJECT, 0);
+    reg_expect(REG_HOT_INJECT, 0, '1, "HOT_INJECT after a write of zero");
   endtask
 
   // The cycle counter against the cycles of the AXI4-Lite read
@@ -1015,8 +1222,7 @@ module tb_top
     // whose completion is not yet read, is rung only once the engine is idle, so that the flip
     // is armed with no other job in flight
     ring_more = submitted < int'(num_jobs) && submitted < collected + int'(ring_size) - 1;
-    ring_idle = ecc_cases.exists(submitted) ||
-        (ecc_cases.exists(submitted - 1) && collected < submitted);
+    ring_idle = needs_idle(submitted) || (ecc_cases.exists(submitted - 1) && collected < submitted);
     if (ring_more && !ring_idle) submit_jobs(submitted + 1);
 
     // Jobs in flight finish and nothing more is fetched
@@ -1027,7 +1233,10 @@ module tb_top
     end while (!status[0] && tb_cycle < deadline);
     if (!status[0]) report_error("IDLE never set after STOP");
     if (status[6:4] != 0) report_error($sformatf("STATUS reads 0x%08h with IDLE set", status));
-    if (ring_more && ring_idle) begin
+    if (ring_more && ring_idle && patch_jobs.exists(submitted - 1) && collected < submitted)
+      report_error("the STOP check cannot ring a job that follows a memory patch");
+    else if (ring_more && ring_idle) begin
+      if (hot_injects.exists(submitted)) arm_hot_injection(submitted);
       if (ecc_cases.exists(submitted)) arm_injection(submitted);
       submit_jobs(submitted + 1);
       if (cut_off(STOP_IDLE_CHECK, "as one more job was rung")) return;
@@ -1088,6 +1297,7 @@ module tb_top
 
     // One pop lets exactly one more job in
     collect_completion(collected);
+    after_hot_job(collected);
     if (cut_off(CQ_FULL_CHECK, "as the oldest entry was popped")) return;
     collected++;
     deadline = tb_cycle + 20000;
@@ -1142,6 +1352,60 @@ module tb_top
                $sformatf("ECC_UNCORRECTED after job %0d", k));
     reg_write(REG_ECC_CORRECTED, 0);
     reg_write(REG_ECC_UNCORRECTED, 0);
+  endtask
+
+  // Arm a cache flip before a job, with every earlier job complete
+  task automatic arm_hot_injection(int k);
+    bit [31:0] value;
+    value = hot_injects[k].inject;
+    waiting_for = $sformatf("the HOT_INJECT write for job %0d", k);
+    $display("top: job %0d: HOT_INJECT 0x%06h, target %0d, %0s bit%s", k, value, value[19:18],
+             hot_injects[k].applied ? "applied by the job" : "left armed", value[17] ? "s" : "");
+    reg_write(REG_HOT_INJECT, value);
+    reg_expect(REG_HOT_INJECT, value, HOT_INJECT_MASK, "HOT_INJECT once armed");
+  endtask
+
+  // ARM clear once the job has applied the flip, set while no item of the target was written
+  task automatic check_hot_injection(int k);
+    bit [31:0] value;
+    bit [31:0] data;
+    value = hot_injects[k].inject;
+    if (hot_injects[k].applied) value &= ~ECC_INJECT_ARM;
+    waiting_for = $sformatf("HOT_INJECT after job %0d", k);
+    reg_read(REG_HOT_INJECT, data);
+    if (abort_run) return;
+    if ((data & HOT_INJECT_MASK) != (value & HOT_INJECT_MASK))
+      report_error($sformatf("HOT_INJECT after job %0d reads 0x%06h, expected 0x%06h", k,
+                             data & HOT_INJECT_MASK, value & HOT_INJECT_MASK));
+    else if (hot_injects[k].applied) cover_hot_flip(value);
+  endtask
+
+  // Judge a cache flip and patch memory once a job has been collected
+  task automatic after_hot_job(int k);
+    if (hot_injects.exists(k)) check_hot_injection(k);
+    if (abort_run) return;
+    if (patch_jobs.exists(k)) $display("top: job %0d: %0d memory beats patched", k, apply_patch(k));
+  endtask
+
+  // Cache counters after the last job
+  task automatic check_hot_counters();
+    bit [31:0] data;
+    waiting_for = "the cache counters";
+    if (!hot_regs_configured) begin
+      report_error("the case gives no hot_regs line");
+      return;
+    end
+    for (int k = 0; k < HOT_REGS; k++) begin
+      reg_read(REG_HOT_LOOKUPS + 12'(4 * k), data);
+      if (abort_run) return;
+      if (data != hot_regs_expect[k])
+        report_miss($sformatf("%s after the last job: got %0d expected %0d", HOT_REG_NAMES[k], data,
+                              hot_regs_expect[k]));
+    end
+    $display("top: cache counters %0d lookups, %0d hits, %0d entries, %0d beats, %0d %0d %0d errors",
+             hot_regs_expect[0], hot_regs_expect[1], hot_regs_expect[2], hot_regs_expect[3],
+             hot_regs_expect[4], hot_regs_expect[5], hot_regs_expect[6]);
+    cover_hot_counters();
   endtask
 
   // PROTO_ERR set by one stray response, then cleared
@@ -1247,6 +1511,11 @@ module tb_top
     reg_expect(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, '1,
                "BUILD0");
     reg_expect(REG_BUILD1, {8'd4, 8'd16, 16'(D_MAX)}, '1, "BUILD1");
+    if (HOT_RTL) begin
+      reg_expect(REG_BUILD2, BUILD2_VALUE, '1, "BUILD2");
+      for (int k = 0; k < HOT_REGS; k++)
+        reg_expect(REG_HOT_LOOKUPS + 12'(4 * k), 0, '1, {HOT_REG_NAMES[k], " after reset"});
+    end
     reg_expect(REG_STATUS, STATUS_IDLE, '1, "STATUS after reset");
     reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
     reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after reset");
@@ -1290,21 +1559,25 @@ module tb_top
         target = int'(doorbells[next_doorbell]);
         if (target > collected + int'(ring_size) - 1) target = collected + int'(ring_size) - 1;
 
-        // A job with an injected flip goes alone into an idle engine, so its first pooled chunk
-        // is the next one written. A doorbell stops short of it
+        // A job with an injected scratchpad flip goes alone into an idle engine, so its first
+        // pooled chunk is the next one written. A cache flip or a memory patch only needs every
+        // earlier job collected. A doorbell stops short of such a job
         for (int k = submitted + 1; k < target; k++) begin
-          if (ecc_cases.exists(k)) begin
+          if (needs_idle(k)) begin
             target = k;
             break;
           end
         end
-        if (ecc_cases.exists(submitted) || ecc_cases.exists(submitted - 1)) begin
+        if (needs_idle(submitted) || ecc_cases.exists(submitted - 1)) begin
           if (collected < submitted) begin
             target = submitted;
-          end else if (ecc_cases.exists(submitted) && target > submitted) begin
-            arm_injection(submitted);
+          end else if (target > submitted) begin
+            if (hot_injects.exists(submitted)) arm_hot_injection(submitted);
+            if (ecc_cases.exists(submitted)) begin
+              arm_injection(submitted);
+              target = submitted + 1;
+            end
             if (abort_run) return;
-            target = submitted + 1;
           end
         end
         if (target > submitted) submit_jobs(target);
@@ -1337,6 +1610,7 @@ module tb_top
         for (int k = 0; k < int'(data) && collected < int'(num_jobs); k++) begin
           collect_completion(collected);
           if (ecc_cases.exists(collected)) check_injection(collected);
+          after_hot_job(collected);
           if (abort_run) return;
           collected++;
           $display("top: job %0d of %0d complete at cycle %0d", collected, num_jobs, tb_cycle);
@@ -1376,6 +1650,8 @@ module tb_top
     reg_expect(REG_RING_HEAD, doorbells[doorbells.size()-1] % ring_size, '1,
                "RING_HEAD after the last job");
     if (irq) report_error("irq high with the completion queue empty");
+    if (HOT_RTL) check_hot_counters();
+    if (abort_run) return;
 
     // Write port drained
     waiting_for = "write responses";
@@ -1447,6 +1723,21 @@ module tb_top
         break;
       end
     end
+    if (!hot_configured) begin
+      report_error("the case gives no hot line");
+    end else if (hot_build[0] != HOT_SETS || hot_build[1] != HOT_WAYS || hot_build[2] != HOT_BEATS) begin
+      report_error($sformatf(
+                   "case was generated for a cache of %0d sets, %0d ways and %0d beats, testbench has %0d %0d %0d",
+                   hot_build[0],
+                   hot_build[1],
+                   hot_build[2],
+                   HOT_SETS,
+                   HOT_WAYS,
+                   HOT_BEATS
+                   ));
+    end
+    if (!HOT_RTL)
+      $display("top: the engine is built without the hot-row cache, so BUILD2 and the HOT_* counters are not judged");
     foreach (case_checks[name]) begin
       if (!(name inside {"registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero",
                          "proto_err", "table_prefetch", "stray_reset"}))
@@ -1475,6 +1766,7 @@ module tb_top
   always @(posedge clk) begin
     if (check_request && !check_done) begin
       check_images();
+      check_bursts();
       $display("top: %0d cycles, %0d completions checked, %0d reads of unmapped beats", tb_cycle,
                collected, unmapped_reads);
       check_done <= 1'b1;

@@ -4,6 +4,9 @@ package tb_top_pkg;
 
   localparam int BEAT_BYTES = 64;
   localparam int BUILD_PARAMS = 5;
+  localparam int HOT_PARAMS = 3;
+  localparam int HOT_REGS = 7;
+  localparam int BURST_DIFF_LINES = 8;
 
   typedef bit [511:0] beat_t;
   typedef longint unsigned addr_t;
@@ -35,6 +38,8 @@ package tb_top_pkg;
   int unsigned wr_w_stall;
   int unsigned wr_b_min;
   int unsigned wr_b_max;
+  bit hot_configured;
+  int unsigned hot_build[HOT_PARAMS];
 
   typedef struct {
     addr_t       desc_addr;
@@ -91,10 +96,36 @@ package tb_top_pkg;
 
   ecc_case_t ecc_cases[int];
 
+  // Hot-row cache: flips armed before a job, memory patched after one, final counters
+  typedef struct {
+    bit [31:0] inject;
+    bit        applied;
+  } hot_inject_case_t;
+
+  typedef struct {
+    int    job;
+    addr_t addr;
+    beat_t data;
+  } patch_line_t;
+
+  hot_inject_case_t hot_injects[int];
+  bit patch_jobs[int];
+  patch_line_t patches[$];
+  beat_t patch_saved[addr_t];
+  bit patch_saved_absent[addr_t];
+  bit hot_regs_configured;
+  int unsigned hot_regs_expect[HOT_REGS];
+
+  // Row bursts as (address, ARLEN), counted per key
+  int unsigned bursts_expect[longint unsigned];
+  int unsigned bursts_seen[longint unsigned];
+  int unsigned bursts_expect_total;
+  int unsigned bursts_seen_total;
+
   typedef struct {
     bit [31:0]   tag;
-    bit [6:0]    errors;
-    bit [2:0]    code;
+    bit [7:0]    errors;
+    bit [3:0]    code;
     int unsigned sample_min;
     int unsigned sample_max;
     int unsigned feature;
@@ -246,6 +277,32 @@ package tb_top_pkg;
             case_build[3],
             case_build[4]
         ) - 5;
+        "hot": begin
+          fields = $fscanf(fd, "%d %d %d", hot_build[0], hot_build[1], hot_build[2]) - 3;
+          hot_configured = 1'b1;
+        end
+        "hot_inject": begin
+          int number;
+          int applied;
+          string rest;
+          hot_inject_case_t inject;
+          void'($fgets(rest, fd));
+          applied = 1;
+          fields = $sscanf(rest, "%d %h %d", number, inject.inject, applied);
+          fields = (fields == 2 || fields == 3) ? 0 : -1;
+          inject.applied = applied != 0;
+          hot_injects[number] = inject;
+        end
+        "patch": begin
+          int number;
+          fields = $fscanf(fd, "%d", number) - 1;
+          patch_jobs[number] = 1'b1;
+        end
+        "hot_regs": begin
+          fields = -HOT_REGS;
+          for (int k = 0; k < HOT_REGS; k++) fields += $fscanf(fd, "%d", hot_regs_expect[k]);
+          hot_regs_configured = 1'b1;
+        end
         "ring": fields = $fscanf(fd, "%h %d %d", ring_base, ring_size, num_jobs) - 3;
         "doorbells": begin
           int count;
@@ -378,11 +435,126 @@ package tb_top_pkg;
     load_responses({dir, "/wr_err.txt"}, wr_resp);
     load_delays({dir, "/rd_delay.txt"});
     load_descriptors({dir, "/desc.hex"});
+    load_bursts({dir, "/row_bursts.txt"});
+    if (patch_jobs.size() != 0) load_patches({dir, "/patch.hex"});
     foreach (expect_image[addr]) begin
       int job;
       job = job_of(addr);
       job_expect_beats[job] = job_expect_beats.exists(job) ? job_expect_beats[job] + 1 : 1;
     end
+  endfunction
+
+  function automatic longint unsigned burst_key(addr_t addr, int unsigned len);
+    return (longint'(addr) << 8) | longint'(len & 8'hFF);
+  endfunction
+
+  // Load the row bursts the model predicts, one ADDR ARLEN line each
+  function automatic void load_bursts(string path);
+    image_line_t lines[$];
+    read_lines(path, 1'b1, lines);
+    foreach (lines[k]) begin
+      longint unsigned key;
+      if (lines[k].data > 255) begin
+        report_unparsed(path, k + 1);
+        return;
+      end
+      key = burst_key(lines[k].addr, int'(lines[k].data));
+      bursts_expect[key] = bursts_expect.exists(key) ? bursts_expect[key] + 1 : 1;
+      bursts_expect_total++;
+    end
+  endfunction
+
+  // Load the beats written into memory after a job, JOB ADDR DATA lines
+  function automatic void load_patches(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      patch_line_t line;
+      int fields;
+      fields = $fscanf(fd, "%d %h %h\n", line.job, line.addr, line.data);
+      if (fields == 3 && patch_jobs.exists(line.job)) begin
+        patches.push_back(line);
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_unparsed(path, patches.size() + 1);
+        break;
+      end
+    end
+    $fclose(fd);
+    foreach (patch_jobs[job]) begin
+      bit found;
+      found = 1'b0;
+      foreach (patches[k]) if (patches[k].job == job) found = 1'b1;
+      if (!found) report_error($sformatf("%s holds no beat for job %0d", path, job));
+    end
+  endfunction
+
+  // Write the patch of a job into the memory image, keeping the beats it replaces
+  function automatic int apply_patch(int job);
+    int count;
+    count = 0;
+    foreach (patches[k]) begin
+      addr_t addr;
+      if (patches[k].job != job) continue;
+      addr = patches[k].addr;
+      if (!patch_saved.exists(addr) && !patch_saved_absent.exists(addr)) begin
+        if (mem_image.exists(addr)) patch_saved[addr] = mem_image[addr];
+        else patch_saved_absent[addr] = 1'b1;
+      end
+      mem_image[addr] = patches[k].data;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Put back the beats patched by an earlier run of the case
+  function automatic void restore_patches();
+    foreach (patch_saved[addr]) mem_image[addr] = patch_saved[addr];
+    foreach (patch_saved_absent[addr]) mem_image.delete(addr);
+    patch_saved.delete();
+    patch_saved_absent.delete();
+  endfunction
+
+  // Record a row burst accepted on a read port
+  function automatic void record_burst(addr_t addr, int unsigned len);
+    longint unsigned key;
+    key = burst_key(addr, len);
+    bursts_seen[key] = bursts_seen.exists(key) ? bursts_seen[key] + 1 : 1;
+    bursts_seen_total++;
+  endfunction
+
+  // Row bursts of the run against the model, as multisets
+  function automatic void check_bursts();
+    int shown;
+    int differing;
+    longint unsigned keys[$];
+    foreach (bursts_expect[key]) keys.push_back(key);
+    foreach (bursts_seen[key]) if (!bursts_expect.exists(key)) keys.push_back(key);
+    keys.sort();
+    shown = 0;
+    differing = 0;
+    foreach (keys[k]) begin
+      int unsigned expected;
+      int unsigned seen;
+      expected = bursts_expect.exists(keys[k]) ? bursts_expect[keys[k]] : 0;
+      seen = bursts_seen.exists(keys[k]) ? bursts_seen[keys[k]] : 0;
+      if (expected == seen) continue;
+      differing++;
+      error_count++;
+      if (shown < BURST_DIFF_LINES) begin
+        $display("MISS row burst 0x%012h ARLEN %0d: issued %0d times, expected %0d (seed %0d)",
+                 keys[k] >> 8, keys[k] & 8'hFF, seen, expected, case_seed);
+        shown++;
+      end
+    end
+    if (differing > shown) $display("MISS %0d more row bursts differ", differing - shown);
+    $display("top: %0d row bursts issued, %0d expected, %0d addresses differ", bursts_seen_total,
+             bursts_expect_total, differing);
   endfunction
 
   // Job whose table rows hold an address, or -1
@@ -553,6 +725,9 @@ package tb_top_pkg;
     job_first_row_cycle.delete();
     job_last_row_cycle.delete();
     job_b_beats.delete();
+    bursts_seen.delete();
+    bursts_seen_total = 0;
+    restore_patches();
   endfunction
 
   // Draw the wait of the next owed stray response and count it down in cycles with traffic open

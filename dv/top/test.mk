@@ -18,15 +18,20 @@ TOP_TB         := dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv $(TOP_DIR)
                   $(TOP_DIR)/tb_axi_wr_mem.sv $(TOP_DIR)/tb_ia_latency_mon.sv $(TOP_DIR)/tb_perf_mon.sv \
                   $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
-TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16
-TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40
+TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16 \
+                      -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512
+TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40 \
+                      -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256
 
 # The latency monitor reads documented inter-unit nets of fsh_top and, while fsh_flat is RTL,
 # the write enables of its output buffer. TOP_IA_LATENCY=0 leaves it out. The gather
 # measurement reads the pooling unit's input, so every build carries those nets too.
+# A file list without fsh_hot is an engine without the cache, whose top has no HOT_*
+# parameters and no lookup nets for the cache cover points.
 TOP_IA_LATENCY ?= 1
 TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON) +define+FSH_PERF_NETS \
-                  $(if $(filter rtl/fsh_flat.sv,$(TOP_RTL)),+define+FSH_FLAT_RTL)
+                  $(if $(filter rtl/fsh_flat.sv,$(TOP_RTL)),+define+FSH_FLAT_RTL) \
+                  $(if $(filter rtl/fsh_hot.sv,$(TOP_RTL)),+define+FSH_HOT_RTL)
 
 # Compile tb_top's C++ at -O1 instead of -Os. Its builds take most of the CPU time of the top-level
 # groups and its runs are short. On the mid build a build takes a third less CPU time at -O1 and a
@@ -93,8 +98,11 @@ test-top:
 	    cat $$dir.gen.log; \
 	    echo "top: $$build build, $$run: running seed $$seed $$extra"; \
 	    case " $(COV_TOP_PLAIN) " in *" $$build "*) args="$(VLT_RUN_PLAIN)";; *) args="$(VLT_RUN)";; esac; \
+	    start=$$(date +%s%N); \
 	    { timeout $(TOP_TIMEOUT) $(TOP_BUILD)/$$build/obj/tb_top $$args +verilator+seed+$$seed \
 	        +case=$$dir $$extra; echo $$? > $$dir/run.rc; } 2>&1 | tee $$dir/run.log; \
+	    $(call top_run_time,$$dir,$$start); \
+	    echo "top: $$build build, $$run: $$(cat $$dir/time)"; \
 	    if [ "$$(cat $$dir/run.rc)" != 0 ] || ! grep -q '^PASS top' $$dir/run.log; then \
 	      echo "top: $$build build, $$run: FAILED (exit $$(cat $$dir/run.rc)), see $$dir/run.log"; \
 	      failed="$$failed $$build/$$run"; \
@@ -113,9 +121,12 @@ TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_de
                       desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers \
                       ecc_inject stray_after_reset cycle_stamps stop_idle_reset cq_full_reset
 TOP_DIRECTED_FP8   := fp8_specials fp8_nan_review fp8_4k_rows fp8_code7 fp8_all_formats
+TOP_DIRECTED_HOT   := hot_pin_mixed hot_odd_beats hot_neighbour_ue hot_dup hot_ring hot_4k_fail hot_inject \
+                      hot_stale hot_full hot_reset hot_stop
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
-                        f_not_multiple_n16 latency_every_f_n16 $(TOP_DIRECTED_FP8)
-TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8 $(TOP_DIRECTED_FP8)
+                        f_not_multiple_n16 latency_every_f_n16 $(TOP_DIRECTED_FP8) $(TOP_DIRECTED_HOT)
+TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8 $(TOP_DIRECTED_FP8) \
+                        $(TOP_DIRECTED_HOT)
 TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8)
 TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
 
@@ -128,15 +139,22 @@ elif ! $(PYTHON) dv/model/fsh_gen.py --case dv/tests/cases/$(3).json --build $(n
     --out $$dir > $$dir/gen.log 2>&1; then \
   echo "FAIL generator, see $$dir/gen.log" > $$dir/result; \
 else \
-  seed=$$(sed -n 's/^seed //p' $$dir/config.txt); \
+  seed=$$(sed -n 's/^seed //p' $$dir/config.txt); start=$$(date +%s%N); \
   timeout $(TOP_TIMEOUT) $(2)/obj/tb_top $(VLT_RUN) +verilator+seed+$$seed +case=$$dir \
     $$(cat $$dir/plusargs.txt) > $$dir/run.log 2>&1; rc=$$?; \
+  $(call top_run_time,$$dir,$$start); \
   grep '^measure:' $$dir/run.log; \
-  if [ $$rc = 0 ] && grep -q '^PASS top' $$dir/run.log; then echo PASS > $$dir/result; \
-  else echo "FAIL exit $$rc, see $$dir/run.log" > $$dir/result; \
+  if [ $$rc = 0 ] && grep -q '^PASS top' $$dir/run.log; then echo "PASS, $$(cat $$dir/time)" > $$dir/result; \
+  else echo "FAIL exit $$rc, $$(cat $$dir/time), see $$dir/run.log" > $$dir/result; \
     grep -m 12 -E '^(ERROR|MISS|FAIL|%Error)' $$dir/run.log | sed 's|^|$(4): |'; fi; \
 fi; \
 echo "$(4): $$(cat $$dir/result)"
+endef
+
+# Write the simulated cycles and wall time of a run into its folder: $(1) run folder, $(2) start in ns
+define top_run_time
+{ cycles=$$(sed -n 's/^top: \([0-9]*\) cycles, .*/\1/p' $(1)/run.log | tail -n 1); \
+  echo "$${cycles:-unknown} cycles, $$(( ($$(date +%s%N) - $(2)) / 1000000 )) ms" > $(1)/time; }
 endef
 
 .PHONY: test-top-directed
