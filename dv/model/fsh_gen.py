@@ -310,6 +310,14 @@ class CaseBuilder:
             data[low:high] = self.rng.integers(0, 256, high - low, dtype=np.uint8).tobytes()
         return bytes(data)
 
+    def descriptor_image(self, desc):
+        """Descriptor bytes with random reserved bytes. The kind byte sits in the old reserved
+        span, so the span is drawn whole and the kind written over it to keep the draws of
+        earlier cases."""
+        image = bytearray(self.fill_reserved(fm.pack_descriptor(desc), fm.DESC_RESERVED))
+        image[fm.DESC_KIND] = desc.kind
+        return bytes(image)
+
     def slot_shared(self, number):
         """True when another job of the case takes the same ring slot."""
         return number >= self.ring_size or number + self.ring_size < len(self.job_specs)
@@ -389,7 +397,7 @@ class CaseBuilder:
         for name, value in spec.get("desc", {}).items():
             setattr(desc, name, parse_int(value))
         desc_addr = self.ring_base + (number % self.ring_size) * fm.DESC_BYTES
-        image = self.fill_reserved(fm.pack_descriptor(desc), fm.DESC_RESERVED)
+        image = self.descriptor_image(desc)
         self.mem.write(desc_addr, image)
         self.desc_images.append(image)
         info["desc_addr"] = desc_addr
@@ -829,7 +837,7 @@ def add_fault(rng, build, job, name):
             "batch": [0],
             "tables": [0, build.f_max, 255],
             "dim": [0, 8, 24, job["dim"] + 8, build.d_max + 16, 0xFFF0],
-            "flags": [(job["flags"] & ~3) | 3, job["flags"] | 0x40, job["flags"] | 0x80],
+            "flags": [(job["flags"] & ~3) | 3, job["flags"] | 0xC0, job["flags"] | 0x80],
             "dense_addr": None, "out_addr": None, "table_addr": None,
         }
         field_name = str(rng.choice(list(choices)))

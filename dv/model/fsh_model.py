@@ -10,6 +10,7 @@ BEAT_BYTES = 64
 DESC_BYTES = 64
 TABLE_ENTRY_BYTES = 64
 DESC_RESERVED = [(0x0A, 0x10), (0x28, 0x40)]
+DESC_KIND = 0x0A
 TABLE_RESERVED = [(0x0D, 0x0E), (0x28, 0x40)]
 ADDR_LIMIT = 1 << 48
 CHUNK_ELEMENTS = 64
@@ -41,6 +42,13 @@ FLAG_IDX64 = 1 << 2
 FLAG_OUT_BF16 = 1 << 3
 FLAG_DENSE_FIRST = 1 << 4
 FLAG_DENSE_BF16 = 1 << 5
+FLAG_HOT = 1 << 6
+
+KIND_GATHER = 0
+KIND_PIN = 1
+KIND_UNPIN = 2
+KIND_UNPIN_ALL = 3
+KIND_NAMES = {KIND_GATHER: "gather", KIND_PIN: "pin", KIND_UNPIN: "unpin", KIND_UNPIN_ALL: "unpin_all"}
 
 ERR_DESC = 1
 ERR_DESC_INVALID = 2
@@ -49,6 +57,7 @@ ERR_IDX_RANGE = 4
 ERR_RD = 5
 ERR_ECC_UE = 6
 ERR_WR = 7
+ERR_HOT_FULL = 8
 ERR_NAMES = {
     ERR_DESC: "DESC_ERR",
     ERR_DESC_INVALID: "DESC_INVALID",
@@ -57,6 +66,7 @@ ERR_NAMES = {
     ERR_RD: "RD_ERR",
     ERR_ECC_UE: "ECC_UE",
     ERR_WR: "WR_ERR",
+    ERR_HOT_FULL: "HOT_FULL",
 }
 
 
@@ -67,19 +77,28 @@ class Build:
     array_n: int = 16
     d_max: int = 256
     f_max: int = 64
+    hot_sets: int = 256
+    hot_ways: int = 4
+    hot_beats: int = 1024
 
     @property
     def latency_k(self):
         """Interaction latency constant K of the array size."""
         return LATENCY_K[self.array_n]
 
+    @property
+    def build2(self):
+        return self.hot_sets | (self.hot_ways << 12) | (self.hot_beats << 16)
+
 
 LATENCY_K = {16: 42, 8: 34, 2: 28}
 
 BUILDS = {
     "default": Build(),
-    "small": Build(num_rd_ports=1, ids_per_port=64, array_n=8, d_max=64, f_max=16),
-    "mid": Build(num_rd_ports=2, ids_per_port=16, array_n=8, d_max=128, f_max=40),
+    "small": Build(num_rd_ports=1, ids_per_port=64, array_n=8, d_max=64, f_max=16,
+                   hot_sets=128, hot_ways=4, hot_beats=512),
+    "mid": Build(num_rd_ports=2, ids_per_port=16, array_n=8, d_max=128, f_max=40,
+                 hot_sets=64, hot_ways=2, hot_beats=256),
 }
 
 
@@ -277,6 +296,7 @@ class Descriptor:
     dense_addr: int
     out_addr: int
     table_addr: int
+    kind: int = KIND_GATHER
 
     @property
     def mode(self):
@@ -302,6 +322,10 @@ class Descriptor:
     def features(self):
         return self.tables + 1
 
+    @property
+    def hot_lookup(self):
+        return bool(self.flags & FLAG_HOT)
+
 
 def pack_descriptor(desc):
     out = bytearray(DESC_BYTES)
@@ -310,6 +334,7 @@ def pack_descriptor(desc):
     out[0x06] = desc.tables
     out[0x07] = desc.flags
     out[0x08:0x0A] = desc.dim.to_bytes(2, "little")
+    out[DESC_KIND] = desc.kind
     out[0x10:0x18] = desc.dense_addr.to_bytes(8, "little")
     out[0x18:0x20] = desc.out_addr.to_bytes(8, "little")
     out[0x20:0x28] = desc.table_addr.to_bytes(8, "little")
@@ -326,6 +351,7 @@ def unpack_descriptor(data):
         dense_addr=int.from_bytes(data[0x10:0x18], "little"),
         out_addr=int.from_bytes(data[0x18:0x20], "little"),
         table_addr=int.from_bytes(data[0x20:0x28], "little"),
+        kind=data[DESC_KIND],
     )
 
 
@@ -364,7 +390,7 @@ def descriptor_valid(desc, build):
         return False
     if desc.dim % 16 != 0 or not 16 <= desc.dim <= build.d_max:
         return False
-    if desc.mode == 3 or desc.flags & 0xC0:
+    if desc.mode == 3 or desc.flags & 0x80:
         return False
     return not any(bad_address(a) for a in (desc.dense_addr, desc.out_addr, desc.table_addr))
 
@@ -414,6 +440,289 @@ def decode_row(data, fmt, dim):
     return canonical_f32(scaled + np.float32(bias))
 
 
+# Pinned hot-row cache
+
+HOT_LIST_ENTRY_BYTES = 16
+HOT_ADDR_BITS = 44
+HOT_TAG_BITS = 62
+HOT_PARITY_BIT = 61
+HOT_CODEWORDS = BEAT_BYTES // 8
+CODEWORD_BITS = 72
+COUNTER_MAX = (1 << 32) - 1
+
+HOT_TARGET_DATA = 0
+HOT_TARGET_SIDE = 1
+HOT_TARGET_TAG = 2
+HOT_TARGET_NAMES = {"data": HOT_TARGET_DATA, "side": HOT_TARGET_SIDE, "tag": HOT_TARGET_TAG, "reserved": 3}
+HOT_INJECT_ARM = 1 << 16
+HOT_INJECT_TWO = 1 << 17
+
+# Way states. A taken way is being filled, or failed in the running pin job
+WAY_FREE = 0
+WAY_TAKEN = 1
+WAY_VALID = 2
+
+
+class ModelUndefined(Exception):
+    """The specification gives no single outcome for what was asked."""
+
+
+def hot_set(addr, sets):
+    """Set of a row: XOR of the slices of address bits 47:4, log2(sets) bits each."""
+    width = sets.bit_length() - 1
+    folded = 0
+    bits = (addr >> 4) & ((1 << HOT_ADDR_BITS) - 1)
+    while bits:
+        folded ^= bits & (sets - 1)
+        bits >>= width
+    return folded
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def pack_hot_tag(addr, fmt, dim, beat):
+    bits = (addr >> 4) | (fmt << 44) | ((dim // 16 - 1) << 47) | (beat << 51)
+    return bits | (parity(bits) << HOT_PARITY_BIT)
+
+
+def unpack_hot_tag(bits):
+    """(address, format, D, first beat) of a tag entry."""
+    addr = (bits & ((1 << HOT_ADDR_BITS) - 1)) << 4
+    return addr, (bits >> 44) & 7, (((bits >> 47) & 15) + 1) * 16, (bits >> 51) & 0x3FF
+
+
+def hot_tag_good(bits):
+    return parity(bits & ((1 << HOT_TAG_BITS) - 1)) == 0
+
+
+def row_span(addr, fmt, dim):
+    """First beat address and beat count of a row."""
+    first = addr & ~(BEAT_BYTES - 1)
+    return first, -(-(addr - first + row_bytes(fmt, dim)) // BEAT_BYTES)
+
+
+def row_bursts(addr, size):
+    """Row bursts of a read as (beat address, beats), split at a 4 KB boundary."""
+    first = addr & ~(BEAT_BYTES - 1)
+    end = round_up(addr + size, BEAT_BYTES)
+    page_end = (first | 0xFFF) + 1
+    if end > page_end:
+        return [(first, (page_end - first) // BEAT_BYTES), (page_end, (end - page_end) // BEAT_BYTES)]
+    return [(first, (end - first) // BEAT_BYTES)]
+
+
+def element_bytes(fmt, dim):
+    """Bytes of a row that hold its elements, scale and bias left out."""
+    size = row_bytes(fmt, dim)
+    return size - 8 if fmt in (FMT_INT8, FMT_INT4) else size
+
+
+def inject_mask(value, width):
+    """Bits that a HOT_INJECT value flips in an item of the given width."""
+    bits = [value & 0x7F]
+    if value & HOT_INJECT_TWO:
+        bits.append((value >> 8) & 0x7F)
+    mask = 0
+    for bit in bits:
+        if bit < width:
+            mask |= 1 << bit
+    return mask
+
+
+@dataclass
+class HotWay:
+    state: int = WAY_FREE
+    tag: int = 0
+    side_flip: int = 0
+    failed: bool = False
+
+
+@dataclass
+class HotHit:
+    data: bytes
+    corrected: int = 0
+    uncorrected: int = 0
+    side_ue: bool = False
+
+    @property
+    def ue(self):
+        return self.uncorrected > 0
+
+
+class HotCache:
+    """Entries, data store and counters of the hot-row cache."""
+
+    COUNTERS = ("lookups", "hits", "corrected", "uncorrected", "parity")
+
+    def __init__(self, build):
+        self.build = build
+        self.reset()
+
+    def reset(self):
+        build = self.build
+        self.ways = [[HotWay() for _ in range(build.hot_ways)] for _ in range(build.hot_sets)]
+        self.data = {}
+        self.data_flip = {}
+        self.fill = 0
+        self.inject = 0
+        self.counts = {name: 0 for name in self.COUNTERS}
+
+    def count(self, name, step=1):
+        self.counts[name] = min(COUNTER_MAX, self.counts[name] + step)
+
+    @property
+    def entries(self):
+        return sum(way.state == WAY_VALID for ways in self.ways for way in ways)
+
+    def registers(self):
+        """HOT_LOOKUPS, HOT_HITS, HOT_ENTRIES, HOT_FILL, HOT_ECC_CORRECTED, HOT_ECC_UNCORR and
+        HOT_TAG_PARITY."""
+        c = self.counts
+        return [c["lookups"], c["hits"], self.entries, self.fill, c["corrected"], c["uncorrected"], c["parity"]]
+
+    def write_inject(self, value):
+        self.inject = value
+
+    def take_flip(self, target, width):
+        """Flip mask for the next item of a target, which disarms the injection."""
+        value = self.inject
+        if not value & HOT_INJECT_ARM or (value >> 18) & 3 != target:
+            return 0
+        self.inject = value & ~HOT_INJECT_ARM
+        return inject_mask(value, width)
+
+    # Lookups of gather jobs
+
+    def lookup(self, addr, fmt, dim):
+        """Hit of a looked-up row request, or None for a miss."""
+        self.count("lookups")
+        ways = self.ways[hot_set(addr, self.build.hot_sets)]
+        bad_parity = False
+        matches = []
+        for way in ways:
+            if way.state != WAY_VALID:
+                continue
+            if not hot_tag_good(way.tag):
+                bad_parity = True
+                continue
+            if unpack_hot_tag(way.tag)[:3] == (addr & ~0xF, fmt, dim):
+                matches.append(way)
+        if bad_parity:
+            self.count("parity")
+        if len(matches) > 1:
+            raise ModelUndefined(f"row 0x{addr:012x} matches {len(matches)} ways")
+        if not matches:
+            return None
+        self.count("hits")
+        way = matches[0]
+        beat = unpack_hot_tag(way.tag)[3]
+
+        # Scale and bias codeword, read first on every quantized hit
+        hit = HotHit(data=b"")
+        if fmt in (FMT_INT8, FMT_INT4):
+            flips = bin(way.side_flip).count("1")
+            if flips == 1:
+                hit.corrected += 1
+            elif flips >= 2:
+                hit.uncorrected += 1
+                hit.side_ue = True
+                self.count("uncorrected")
+                return hit
+
+        # Data beats of the copy, checking each codeword that holds elements once
+        offset = addr & (BEAT_BYTES - 1)
+        _, beats = row_span(addr, fmt, dim)
+        span = (offset, offset + element_bytes(fmt, dim))
+        data = bytearray()
+        for k in range(beats):
+            if beat + k not in self.data:
+                raise ModelUndefined(f"row 0x{addr:012x} hits data-store beat {beat + k}, which was never written")
+            data += self.data[beat + k]
+            for word in range(HOT_CODEWORDS):
+                low = k * BEAT_BYTES + 8 * word
+                if low + 8 <= span[0] or low >= span[1]:
+                    continue
+                flips = bin(self.data_flip.get((beat + k, word), 0)).count("1")
+                if flips == 1:
+                    hit.corrected += 1
+                elif flips >= 2:
+                    hit.uncorrected += 1
+        self.count("corrected", hit.corrected)
+        self.count("uncorrected", hit.uncorrected)
+        hit.data = bytes(data[offset:offset + row_bytes(fmt, dim)])
+        return hit
+
+    # Pin and unpin jobs
+
+    def find(self, set_ways, addr, fmt, dim, states):
+        return [way for way in set_ways if way.state in states and unpack_hot_tag(way.tag)[:3] == (addr, fmt, dim)]
+
+    def pin(self, mem, addr, fmt, dim):
+        """One valid pin entry: its error code, 0 when pinned, or None for a duplicate."""
+        set_ways = self.ways[hot_set(addr, self.build.hot_sets)]
+        if self.find(set_ways, addr, fmt, dim, (WAY_VALID, WAY_TAKEN)):
+            return None
+        free = [way for way in set_ways if way.state == WAY_FREE]
+        first, beats = row_span(addr, fmt, dim)
+        used = beats + (beats & 1)
+        if not free or self.fill + used > self.build.hot_beats:
+            return ERR_HOT_FULL
+
+        # Take the way and the beats, then copy the row beats as read
+        way = free[0]
+        start = self.fill
+        self.fill += used
+        way.state = WAY_TAKEN
+        way.tag = pack_hot_tag(addr, fmt, dim, start) ^ self.take_flip(HOT_TARGET_TAG, HOT_TAG_BITS)
+        failed = False
+        for k in range(used):
+            for word in range(HOT_CODEWORDS):
+                self.data_flip.pop((start + k, word), None)
+            if k >= beats:
+                self.data[start + k] = bytes(BEAT_BYTES)
+                continue
+            source = first + k * BEAT_BYTES
+            if source in mem.rd_err:
+                failed = True
+                self.data[start + k] = bytes(BEAT_BYTES)
+                continue
+            if source not in mem.beats:
+                raise KeyError(f"read of unmapped beat 0x{source:012x}")
+            self.data[start + k] = bytes(mem.beats[source])
+            word = (self.inject >> 20) & 7
+            mask = self.take_flip(HOT_TARGET_DATA, CODEWORD_BITS)
+            if mask:
+                self.data_flip[(start + k, word)] = mask
+        way.side_flip = self.take_flip(HOT_TARGET_SIDE, CODEWORD_BITS) if fmt in (FMT_INT8, FMT_INT4) else 0
+        way.failed = failed
+        return ERR_RD if failed else 0
+
+    def unpin(self, addr, fmt, dim):
+        for way in self.find(self.ways[hot_set(addr, self.build.hot_sets)], addr, fmt, dim, (WAY_VALID,)):
+            way.state = WAY_FREE
+
+    def unpin_all(self):
+        for ways in self.ways:
+            for way in ways:
+                way.state = WAY_FREE
+        self.fill = 0
+
+    def end_job(self):
+        """Taken ways become valid, or free when their row read failed."""
+        for ways in self.ways:
+            for way in ways:
+                if way.state == WAY_TAKEN:
+                    way.state = WAY_FREE if way.failed else WAY_VALID
+
+
+def hot_entry_valid(addr, fmt, dim, build):
+    if addr % 16 or addr >= ADDR_LIMIT or fmt > FMT_FP8_E5M2:
+        return False
+    return dim % 16 == 0 and 16 <= dim <= build.d_max
+
+
 # Job results
 
 @dataclass
@@ -439,6 +748,9 @@ class Completion:
     poisoned: int
 
     def line(self):
+        # Hex fields: tag (8 digits), error bits (2 digits, bit k for code k + 1, HOT_FULL in
+        # bit 7), first error code (1 digit, 0 to 8), first sample low and high (4 digits each),
+        # first feature (2 digits) and poisoned count (8 digits)
         return (f"{self.tag:08x} {self.errors:02x} {self.code:x} {self.sample_min:04x} "
                 f"{self.sample_max:04x} {self.feature:02x} {self.poisoned:08x}")
 
@@ -457,6 +769,14 @@ class JobResult:
     ecc_ue: list = field(default_factory=list)
     ecc_corrected: int = 0
     ecc_uncorrected: int = 0
+    row_bursts: list = field(default_factory=list)
+    hot_hits: list = field(default_factory=list)
+    stale_hits: int = 0
+    outcomes: list = field(default_factory=list)
+
+    @property
+    def kind(self):
+        return KIND_GATHER if self.desc is None or self.rejected else self.desc.kind
 
     @property
     def features(self):
@@ -530,6 +850,11 @@ class Engine:
     def __init__(self, mem, build):
         self.mem = mem
         self.build = build
+        self.hot = HotCache(build)
+
+    def reset(self):
+        """Reset empties the cache and disarms its injection."""
+        self.hot.reset()
 
     def run_ring(self, ring_base, ring_size, num_jobs):
         results = []
@@ -555,6 +880,10 @@ class Engine:
             return self.reject(result, ERR_DESC, 0)
         desc = unpack_descriptor(data)
         result.desc = desc
+        if desc.kind > KIND_UNPIN_ALL:
+            return self.reject(result, ERR_DESC_INVALID, desc.tag)
+        if desc.kind != KIND_GATHER:
+            return self.run_hot_job(result)
         if not descriptor_valid(desc, self.build):
             return self.reject(result, ERR_DESC_INVALID, desc.tag)
 
@@ -569,6 +898,8 @@ class Engine:
             return self.reject(result, ERR_DESC_INVALID, desc.tag)
 
         # Pool every bag
+        self.bursts = result.row_bursts
+        self.result = result
         features = desc.features
         dim = desc.dim
         pooled = np.zeros((desc.batch, features, dim), dtype=np.float32)
@@ -607,6 +938,7 @@ class Engine:
     def dense_bag(self, desc, sample, pooled, dense_raw):
         bag = Bag(positions=[0], indices=[sample], weights=[])
         size = 2 if desc.dense_bf16 else 4
+        self.bursts.extend(row_bursts(desc.dense_addr + sample * desc.dim * size, desc.dim * size))
         data, failed = self.mem.read(desc.dense_addr + sample * desc.dim * size, desc.dim * size)
         if failed:
             bag.errors.add(ERR_RD)
@@ -668,19 +1000,81 @@ class Engine:
             if index < 0 or index >= table.rows:
                 bag.errors.add(ERR_IDX_RANGE)
                 continue
-            data, failed = self.mem.read(table.base + index * pitch, size)
+
+            # A poisoned request is neither looked up nor read
+            if wt_failed[k]:
+                continue
+            addr = table.base + index * pitch
+            if desc.hot_lookup:
+                hit = self.hot.lookup(addr, table.fmt, dim)
+                if hit is not None:
+                    self.result.hot_hits.append((sample, feature, addr))
+                    if hit.ue:
+                        bag.errors.add(ERR_ECC_UE)
+                        continue
+                    current, failed = self.mem.read(addr, size)
+                    if failed or current != hit.data:
+                        self.result.stale_hits += 1
+                    terms.append(self.row_term(desc, bag, k, hit.data, table.fmt))
+                    continue
+            self.bursts.extend(row_bursts(addr, size))
+            data, failed = self.mem.read(addr, size)
             if failed:
                 bag.errors.add(ERR_RD)
                 continue
-            value = decode_row(data, table.fmt, dim)
-            if desc.mode == MODE_WSUM:
-                value = weighted_term(bag.weights[k], value)
-            terms.append(value)
+            terms.append(self.row_term(desc, bag, k, data, table.fmt))
         if bag.errors:
             pooled[sample, feature] = bits_f32(np.uint32(FP32_QNAN))
             return bag
         pooled[sample, feature] = round_to_bf16(pool_bag(terms, desc.mode, length))
         return bag
+
+    def row_term(self, desc, bag, position, data, fmt):
+        value = decode_row(data, fmt, desc.dim)
+        if desc.mode == MODE_WSUM:
+            value = weighted_term(bag.weights[position], value)
+        return value
+
+    def run_hot_job(self, result):
+        """Pin, unpin-list or unpin-all job. Entries are taken in list order, and a way taken
+        by an entry whose row read fails stays taken until the job ends."""
+        desc = result.desc
+        if desc.kind != KIND_UNPIN_ALL and (desc.batch == 0 or bad_address(desc.table_addr)):
+            return self.reject(result, ERR_DESC_INVALID, desc.tag)
+        if desc.kind == KIND_UNPIN_ALL:
+            self.hot.unpin_all()
+            result.completion = Completion(desc.tag, 0, 0, 0, 0, 0, 0)
+            return result
+
+        for position in range(desc.batch):
+            addr = desc.table_addr + position * HOT_LIST_ENTRY_BYTES
+            data, failed = self.mem.read(addr, HOT_LIST_ENTRY_BYTES)
+            if failed:
+                result.outcomes.append(ERR_RD)
+                continue
+            row = int.from_bytes(data[0:8], "little")
+            fmt = data[8]
+            dim = int.from_bytes(data[10:12], "little")
+            if not hot_entry_valid(row, fmt, dim, self.build):
+                result.outcomes.append(ERR_DESC_INVALID)
+            elif desc.kind == KIND_PIN:
+                result.outcomes.append(self.hot.pin(self.mem, row, fmt, dim))
+            else:
+                self.hot.unpin(row, fmt, dim)
+                result.outcomes.append(0)
+        self.hot.end_job()
+
+        # Failed entries count as poisoned, the lowest failing position is the first error
+        failed = [(position, code) for position, code in enumerate(result.outcomes) if code]
+        errors = 0
+        for _, code in failed:
+            errors |= 1 << (code - 1)
+        if failed:
+            position, code = failed[0]
+            result.completion = Completion(desc.tag, errors, code, position, position, 0, len(failed))
+        else:
+            result.completion = Completion(desc.tag, 0, 0, 0, 0, 0, 0)
+        return result
 
     def completion(self, result):
         desc = result.desc

@@ -290,7 +290,9 @@ def check_descriptor_rules():
         "dim not a multiple of 16": {"desc": {"dim": 24}},
         "dim above D_MAX": {"desc": {"dim": 272}},
         "mode 3": {"desc": {"flags": 3}},
-        "flags bit 6": {"desc": {"flags": 0x40}},
+        "flags bit 7": {"desc": {"flags": 0x80}},
+        "kind 4": {"desc": {"kind": 4}},
+        "kind 255": {"desc": {"kind": 255}},
         "dense address unaligned": {"desc": {"dense_addr": 0x1000_0020}},
         "out address at 2^48": {"desc": {"out_addr": 1 << 48}},
         "table address unaligned": {"desc": {"table_addr": 0x1000_0008}},
@@ -309,6 +311,8 @@ def check_descriptor_rules():
     for name, entry in entry_cases.items():
         got = completion({"jobs": [job([table(), table(entry=entry)])]})
         expect_completion(name, got, fm.ERR_DESC_INVALID, errors=2, tag=0x55)
+    got = completion({"jobs": [job(base, desc={"flags": 0x40})]})
+    expect_completion("flags bit 6 accepted", got, 0, errors=0)
     got = completion({"jobs": [job([table(entry={"weight_addr": 0x44})])]})
     expect_completion("weight address ignored in sum mode", got, 0, errors=0)
     got = completion({"jobs": [job([table(entry={"weight_addr": 0x44})], mode="wsum")]})
