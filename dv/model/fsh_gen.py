@@ -30,8 +30,25 @@ CHECKS = ("registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zer
 MEASURES = ("gather", "overlap")
 
 
+HOT_KINDS = {"pin": fm.KIND_PIN, "unpin": fm.KIND_UNPIN, "unpin_all": fm.KIND_UNPIN_ALL}
+HOT_REGISTERS = ("lookups", "hits", "entries", "fill", "corrected", "uncorrected", "parity")
+OUTCOME_NAMES = {0: "ok", None: "duplicate"}
+
+
 class CaseError(Exception):
     pass
+
+
+def hot_inject_value(spec):
+    """HOT_INJECT value with ARM set."""
+    bits = [parse_int(b) for b in spec["bits"]]
+    if not 1 <= len(bits) <= 2 or not all(0 <= b < 128 for b in bits):
+        raise CaseError("a hot-row cache flip takes one or two bit positions from 0 to 127")
+    target = fm.HOT_TARGET_NAMES[spec["target"]]
+    value = bits[0] | (bits[-1] << 8) | fm.HOT_INJECT_ARM | (target << 18) | (parse_int(spec.get("word", 0)) << 20)
+    if len(bits) == 2:
+        value |= fm.HOT_INJECT_TWO
+    return value
 
 
 def parse_int(value):
@@ -298,6 +315,10 @@ class CaseBuilder:
         self.rd_delay = {}
         self.b_holds = []
         self.flips = {}
+        self.hot_injects = {}
+        self.patches = {}
+        self.patch_lines = []
+        self.current = None
 
     def put(self, addr, data):
         self.mem.map_region(addr, len(data), self.rng)
@@ -334,7 +355,19 @@ class CaseBuilder:
         self.ring_size = ring_size
         self.mem.map_region(self.ring_base, ring_size * fm.DESC_BYTES, self.rng)
         for k, job in enumerate(self.job_specs):
-            self.jobs.append(self.build_job(k, job))
+            if job.get("kind", "gather") == "gather":
+                self.jobs.append(self.build_job(k, job))
+            else:
+                self.jobs.append(self.hot_stub(k, job))
+
+        # Pin and unpin lists name rows of any gather job, so they are laid out last
+        for k, job in enumerate(self.job_specs):
+            if self.jobs[k]["kind"] != fm.KIND_GATHER:
+                self.build_hot_job(self.jobs[k], job)
+            if "hot_inject" in job:
+                self.hot_injects[k] = hot_inject_value(job["hot_inject"])
+            if "patch" in job:
+                self.patches[k] = [self.patch_row(self.jobs[k], item) for item in job["patch"]]
         for k, job in enumerate(self.job_specs):
             self.inject_errors(self.jobs[k], job.get("errors", []))
             self.add_delays(self.jobs[k], job.get("delays", []))
@@ -359,7 +392,9 @@ class CaseBuilder:
         flags |= fm.FLAG_OUT_BF16 if spec.get("out_bf16", False) else 0
         flags |= fm.FLAG_DENSE_FIRST if spec.get("dense_first", False) else 0
         flags |= fm.FLAG_DENSE_BF16 if spec.get("dense_bf16", False) else 0
-        info = {"number": number, "width": width, "tables": [], "batch": batch}
+        flags |= fm.FLAG_HOT if spec.get("hot", False) else 0
+        info = {"number": number, "kind": fm.KIND_GATHER, "width": width, "tables": [], "batch": batch}
+        self.current = info
 
         # Dense matrix
         dense_size = 2 if flags & fm.FLAG_DENSE_BF16 else 4
@@ -408,8 +443,13 @@ class CaseBuilder:
         fmt = fm.FORMAT_NAMES[tspec.get("format", "fp32")]
         tinfo = {"format": fmt}
         same = tspec.get("same_as")
-        if same is not None:
-            other = info["tables"][same - 1]
+        if same is not None or "rows_of" in tspec:
+            if same is not None:
+                other = info["tables"][same - 1]
+            else:
+                other = self.table_ref(tspec["rows_of"]["job"], tspec["rows_of"]["table"])
+                if other["dim"] != dim:
+                    raise CaseError("a table that reads the rows of another job's table needs its D")
             base, rows, fmt = other["base"], other["rows"], other["format"]
             tinfo["format"] = fmt
         else:
@@ -434,11 +474,14 @@ class CaseBuilder:
         tinfo["rows"] = rows
         tinfo["pitch"] = fm.row_pitch(fmt, dim)
         tinfo["size"] = fm.row_bytes(fmt, dim)
+        tinfo["dim"] = dim
 
         # Bags as index lists, or raw lists that need not form bags
         raw_lists = "indices" in tspec and "offsets" in tspec
         if "bags" in tspec:
-            bags = [[parse_int(i) for i in bag] for bag in tspec["bags"]]
+            self.current_table = (len(info["tables"]) + 1, tinfo)
+            bags = [[self.resolve_row(info["number"], len(info["tables"]) + 1, i) for i in bag]
+                    for bag in tspec["bags"]]
         elif raw_lists:
             bags = [[] for _ in range(batch)]
         else:
@@ -501,6 +544,142 @@ class CaseBuilder:
                 raise CaseError(f"row {row} lanes {list(lanes)} outside a table of {rows} rows of {dim}")
             for lane in lanes:
                 data[row * dim + lane] = parse_int(item["code"])
+
+    # Pin and unpin jobs
+
+    def hot_stub(self, number, spec):
+        kind = HOT_KINDS.get(spec["kind"])
+        if kind is None:
+            raise CaseError(f"unknown job kind {spec['kind']}")
+        self.desc_images.append(None)
+        return {"number": number, "kind": kind, "tables": [], "batch": 0,
+                "desc_addr": self.ring_base + (number % self.ring_size) * fm.DESC_BYTES}
+
+    def table_ref(self, job, table):
+        job = parse_int(job)
+        if self.current is not None and job == self.current["number"]:
+            info = self.current
+        elif 0 <= job < len(self.jobs):
+            info = self.jobs[job]
+        else:
+            raise CaseError(f"job {job} is not laid out before the row that names it")
+        table = parse_int(table)
+        if info["kind"] != fm.KIND_GATHER:
+            raise CaseError(f"job {job} is a {fm.KIND_NAMES[info['kind']]} job and has no tables")
+        if info is self.current and table == len(info["tables"]) + 1 and getattr(self, "current_table", None):
+            return self.current_table[1]
+        if not 1 <= table <= len(info["tables"]):
+            raise CaseError(f"job {job} has no table {table}")
+        return info["tables"][table - 1]
+
+    def resolve_row(self, job, table, row):
+        """A row index, given as a number or as the n-th other row of a table that falls in the
+        cache set of a named row."""
+        if not isinstance(row, dict):
+            return parse_int(row)
+        ref = row["same_set_as"]
+        ref_table = self.table_ref(ref["job"], ref["table"])
+        ref_addr = ref_table["base"] + self.resolve_row(ref["job"], ref["table"], ref["row"]) * ref_table["pitch"]
+        target = fm.hot_set(ref_addr, self.build.hot_sets)
+        tinfo = self.table_ref(job, table)
+        skip = parse_int(row.get("skip", 0))
+        for index in range(tinfo["rows"]):
+            addr = tinfo["base"] + index * tinfo["pitch"]
+            if addr != ref_addr and fm.hot_set(addr, self.build.hot_sets) == target:
+                if skip == 0:
+                    return index
+                skip -= 1
+        raise CaseError(f"table {table} of job {job} has too few rows in the set of row 0x{ref_addr:x}")
+
+    def resolve_entry(self, item):
+        """(address, format, D) of a list entry, from a table row or given raw."""
+        if "addr" in item:
+            addr = parse_int(item["addr"])
+            fmt = item["format"]
+            fmt = fm.FORMAT_NAMES[fmt] if isinstance(fmt, str) else parse_int(fmt)
+            dim = parse_int(item["dim"])
+            if fm.hot_entry_valid(addr, fmt, dim, self.build):
+                self.mem.map_region(addr, fm.row_bytes(fmt, dim), self.rng)
+        else:
+            tinfo = self.table_ref(item["job"], item["table"])
+            addr = tinfo["base"] + self.resolve_row(item["job"], item["table"], item["row"]) * tinfo["pitch"]
+            fmt, dim = tinfo["format"], tinfo["dim"]
+        addr += parse_int(item.get("addr_offset", 0))
+        if "set_format" in item:
+            value = item["set_format"]
+            fmt = fm.FORMAT_NAMES[value] if isinstance(value, str) else parse_int(value)
+        dim = parse_int(item.get("set_dim", dim))
+        return addr, fmt, dim
+
+    def build_hot_job(self, info, spec):
+        rng = self.rng
+        self.current = None
+        kind = info["kind"]
+        items = []
+        for item in spec.get("entries", []):
+            if "rows" in item:
+                items += [{**{key: value for key, value in item.items() if key != "rows"}, "row": row}
+                          for row in item["rows"]]
+            else:
+                items.append(item)
+        entries = [self.resolve_entry(item) for item in items]
+        batch = parse_int(spec.get("batch", len(entries)))
+        info["entries"] = entries
+        info["batch"] = batch
+
+        # List of 16-byte entries, reserved bytes random
+        list_addr = 0x40 * int(rng.integers(0, 1 << 20))
+        if kind != fm.KIND_UNPIN_ALL:
+            data = bytearray()
+            for addr, fmt, dim in entries:
+                item = bytearray(rng.integers(0, 256, fm.HOT_LIST_ENTRY_BYTES, dtype=np.uint8).tobytes())
+                item[0:8] = addr.to_bytes(8, "little")
+                item[8] = fmt & 0xFF
+                item[10:12] = dim.to_bytes(2, "little")
+                data += item
+            if "list_page_offset" in spec:
+                list_addr = self.layout.alloc_page_offset(len(data), parse_int(spec["list_page_offset"]))
+            else:
+                list_addr = self.layout.alloc(len(data))
+            if data:
+                self.put(list_addr, bytes(data))
+        info["list_addr"] = list_addr
+
+        # The fields a pin or unpin job ignores hold random values
+        desc = fm.Descriptor(tag=parse_int(spec.get("tag", 0x1000 + info["number"])), batch=batch,
+                             tables=int(rng.integers(0, 256)), flags=int(rng.integers(0, 256)),
+                             dim=int(rng.integers(0, 1 << 16)), dense_addr=int(rng.integers(0, 1 << 62)),
+                             out_addr=int(rng.integers(0, 1 << 62)), table_addr=list_addr, kind=kind)
+        for name, value in spec.get("desc", {}).items():
+            setattr(desc, name, parse_int(value))
+        image = self.descriptor_image(desc)
+        self.mem.write(info["desc_addr"], image)
+        self.desc_images[info["number"]] = image
+        info["table_addr"] = desc.table_addr
+
+        # Read errors and delays on list beats and on the row reads of entries
+        for item in spec.get("list_errors", []):
+            addr = list_addr + parse_int(item["entry"]) * fm.HOT_LIST_ENTRY_BYTES
+            self.mem.rd_err[addr & ~(fm.BEAT_BYTES - 1)] = RESP_CODES[item.get("resp", "slverr").lower()]
+        for item in spec.get("row_errors", []):
+            first, _ = fm.row_span(*entries[parse_int(item["entry"])])
+            self.mem.rd_err[first + parse_int(item.get("beat", 0)) * fm.BEAT_BYTES] = \
+                RESP_CODES[item.get("resp", "slverr").lower()]
+        for item in spec.get("row_delays", []):
+            first, beats = fm.row_span(*entries[parse_int(item["entry"])])
+            chosen = [parse_int(item["beat"])] if "beat" in item else range(beats)
+            for beat in chosen:
+                addr = first + beat * fm.BEAT_BYTES
+                self.rd_delay[addr] = max(parse_int(item["cycles"]), self.rd_delay.get(addr, 0))
+
+    def patch_row(self, info, item):
+        """New random contents for a row, written into memory once the job has completed."""
+        if "entry" in item:
+            addr, fmt, dim = info["entries"][parse_int(item["entry"])]
+        else:
+            addr, fmt, dim = self.resolve_entry(item)
+        data = encode_rows(self.rng, fmt, dim, 1, item.get("values", "normal"))[:fm.row_bytes(fmt, dim)]
+        return addr, data
 
     def bag_indices(self, table, sample):
         low, high = table["offsets"][sample], table["offsets"][sample + 1]
@@ -1137,8 +1316,22 @@ def check_expectations(builder, results):
                             ("tag", got.tag)):
             if name in want and value != parse_int(want[name]):
                 misses.append(f"job {k}: {name} {value}, expected {parse_int(want[name])}")
+        if "hits" in want and len(result.hot_hits) != parse_int(want["hits"]):
+            misses.append(f"job {k}: {len(result.hot_hits)} hits, expected {parse_int(want['hits'])}")
+        if "bursts" in want and len(result.row_bursts) != parse_int(want["bursts"]):
+            misses.append(f"job {k}: {len(result.row_bursts)} row bursts, expected {parse_int(want['bursts'])}")
+        if "outcomes" in want:
+            names = [OUTCOME_NAMES.get(code, fm.ERR_NAMES.get(code)) for code in result.outcomes]
+            if names != want["outcomes"]:
+                misses.append(f"job {k}: entry outcomes {names}, expected {want['outcomes']}")
         if "rejected" in want and bool(result.rejected) != bool(want["rejected"]):
             misses.append(f"job {k}: rejected {bool(result.rejected)}, expected {bool(want['rejected'])}")
+    want = builder.case.get("expect_hot_regs")
+    if want is not None:
+        got = dict(zip(HOT_REGISTERS, builder.engine.hot.registers()))
+        for name, value in want.items():
+            if got[name] != parse_int(value):
+                misses.append(f"{name} {got[name]}, expected {parse_int(value)}")
     if misses:
         raise CaseError("the model does not give what the case was written for: " + "; ".join(misses))
 
@@ -1200,6 +1393,15 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
     with open(os.path.join(out_dir, "rd_delay.txt"), "w") as f:
         for addr in sorted(builder.rd_delay):
             f.write(f"{addr:012x} {builder.rd_delay[addr]}\n")
+    with open(os.path.join(out_dir, "patch.hex"), "w") as f:
+        for number, addr, data in builder.patch_lines:
+            f.write(f"{number} {addr:012x} {beat_hex(data)}\n")
+
+    # Row bursts (ARID bit 6 clear) of the whole case, as beat address and beat count (ARLEN + 1)
+    with open(os.path.join(out_dir, "row_bursts.txt"), "w") as f:
+        for result in results:
+            for addr, beats in result.row_bursts:
+                f.write(f"{addr:012x} {beats}\n")
 
     expected = []
     for result in results:
@@ -1215,6 +1417,7 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
     with open(os.path.join(out_dir, "config.txt"), "w") as f:
         f.write(f"seed {builder.seed}\n")
         f.write(f"build {build.num_rd_ports} {build.ids_per_port} {build.array_n} {build.d_max} {build.f_max}\n")
+        f.write(f"hot {build.hot_sets} {build.hot_ways} {build.hot_beats}\n")
         f.write(f"ring {builder.ring_base:012x} {builder.ring_size} {len(results)}\n")
         f.write(f"doorbells {len(doorbells)} {' '.join(str(d) for d in doorbells)}\n")
         lat = timing["rd_latency"]
@@ -1223,7 +1426,7 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         f.write(f"wr_timing {timing['aw_stall']} {timing['w_stall']} {blat[0]} {blat[1]}\n")
         for k, result in enumerate(results):
             desc = result.desc
-            if result.rejected or desc is None:
+            if result.rejected or desc is None or result.kind != fm.KIND_GATHER:
                 f.write(f"job {k} {result.desc_addr:012x} 000000000000 0 0 0 0 0 0 0\n")
                 continue
             esize = 2 if desc.out_bf16 else 4
@@ -1241,6 +1444,12 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
             f.write(f"b_hold {job} {after} {cycles}\n")
         for k, (inject, _) in sorted(builder.flips.items()):
             f.write(f"ecc {k} {inject:05x} {results[k].ecc_corrected} {results[k].ecc_uncorrected}\n")
+        for k in sorted(builder.hot_injects):
+            # The last field says whether the job applied the flip and so cleared ARM
+            f.write(f"hot_inject {k} {builder.hot_injects[k]:06x} {int(builder.inject_applied[k])}\n")
+        for k in sorted(builder.patches):
+            f.write(f"patch {k}\n")
+        f.write("hot_regs " + " ".join(str(v) for v in builder.engine.hot.registers()) + "\n")
         for name in case.get("checks", []):
             if name not in CHECKS:
                 raise CaseError(f"unknown check {name}")
@@ -1271,8 +1480,13 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         for k, result in enumerate(results):
             c = result.completion
             desc = result.desc
-            shape = "descriptor unreadable" if desc is None else (
-                f"B {desc.batch} F {desc.features} D {desc.dim} mode {desc.mode} flags 0x{desc.flags:02x}")
+            if desc is None:
+                shape = "descriptor unreadable"
+            elif result.kind != fm.KIND_GATHER:
+                shape = f"{fm.KIND_NAMES[result.kind]} list of {desc.batch} entries"
+            else:
+                shape = (f"B {desc.batch} F {desc.features} D {desc.dim} mode {desc.mode} flags 0x{desc.flags:02x} "
+                         f"hits {len(result.hot_hits)} bursts {len(result.row_bursts)}")
             f.write(f"job {k} tag 0x{c.tag:08x} {shape} errors 0x{c.errors:02x} first {c.code} "
                     f"poisoned {c.poisoned}\n")
 
@@ -1282,15 +1496,40 @@ def run_case(case, build, seed, build_name="default"):
     builder = CaseBuilder(case, build, seed)
     builder.build_name = build_name
     builder.build_case()
-    engine = fm.Engine(builder.mem, build)
+    mem = builder.mem
+    patched = {beat for items in builder.patches.values() for addr, data in items for beat in beats_of(addr, len(data))}
+    original = {beat: bytes(mem.beats[beat]) for beat in patched if beat in mem.beats}
 
     def run_all():
-        # Software writes each descriptor into its slot just before ringing for it
+        # Software writes each descriptor into its slot just before ringing for it, and the
+        # testbench writes a job's patches once the job has completed
+        engine = fm.Engine(mem, build)
+        builder.engine = engine
+        builder.patch_lines = []
+        builder.inject_applied = {}
         results = []
         for info, image in zip(builder.jobs, builder.desc_images):
-            builder.mem.write(info["desc_addr"], image)
-            flip = builder.flips.get(info["number"], (0, None))[1]
-            results.append(engine.run_job(info["desc_addr"], flip))
+            number = info["number"]
+            mem.write(info["desc_addr"], image)
+            if number in builder.hot_injects:
+                engine.hot.write_inject(builder.hot_injects[number])
+            flip = builder.flips.get(number, (0, None))[1]
+            try:
+                results.append(engine.run_job(info["desc_addr"], flip))
+            except fm.ModelUndefined as err:
+                raise CaseError(f"job {number}: {err}")
+            if number in builder.hot_injects:
+                builder.inject_applied[number] = not engine.hot.inject & fm.HOT_INJECT_ARM
+            for addr, data in builder.patches.get(number, []):
+                mem.write(addr, data)
+                builder.patch_lines += [(number, beat, bytes(mem.beats[beat])) for beat in beats_of(addr, len(data))]
+
+        # Leave the image as it was before the patches
+        for beat in patched:
+            if beat in original:
+                mem.beats[beat] = bytearray(original[beat])
+            else:
+                del mem.beats[beat]
         return results
 
     results = run_all()
@@ -1326,13 +1565,26 @@ def generate(case, build, seed, out_dir, build_name="default"):
     doorbells = doorbell_counts(case, seed, len(results))
     if doorbells != sorted(doorbells) or doorbells[-1] != len(results):
         raise CaseError("doorbells must be rising job counts ending at the number of jobs")
+
+    # An injection is written before the doorbell of its job, and a patch before the doorbell
+    # after its job, each with every earlier job completed
+    cuts = {k for k in builder.hot_injects if k > 0}
+    cuts |= {k + 1 for k in builder.patches if k + 1 < len(results)}
+    if case.get("doorbells") and not cuts <= set(doorbells):
+        raise CaseError(f"the doorbells must ring separately at job counts {sorted(cuts)}")
+    doorbells = sorted(set(doorbells) | cuts)
+    if builder.patches and (case.get("reset_mid") or "reset" in case):
+        raise CaseError("a case that resets in mid-traffic runs again on patched memory, so it takes no patches")
     write_outputs(out_dir, builder, results, timing, doorbells)
     return builder, results
 
 
+BUILD_FIELDS = ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max", "hot_sets", "hot_ways", "hot_beats")
+
+
 def build_from_args(args):
     build = fm.BUILDS[args.build]
-    overrides = {k: getattr(args, k) for k in ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max")
+    overrides = {k: getattr(args, k) for k in BUILD_FIELDS
                  if getattr(args, k) is not None}
     if overrides:
         build = fm.Build(**{**build.__dict__, **overrides})
@@ -1351,7 +1603,7 @@ def main():
     parser.add_argument("--build", choices=sorted(fm.BUILDS), default="default")
     # Take build overrides from FSH_GEN_IDS_PER_PORT and the like, so that the make targets that call the
     # generator can run a build whose parameters differ from the named one
-    for name in ("num_rd_ports", "ids_per_port", "array_n", "d_max", "f_max"):
+    for name in BUILD_FIELDS:
         parser.add_argument("--" + name.replace("_", "-"), dest=name, type=int,
                             default=os.environ.get("FSH_GEN_" + name.upper()))
     parser.add_argument("--seed", type=int, help="seed for the values of a directed case")
@@ -1390,6 +1642,11 @@ def main():
     print(f"gen: {len(results)} jobs, {rows} rows gathered, {len(builder.mem.beats)} memory beats, "
           f"{beats} output beats, {len(builder.mem.rd_err)} read errors, {len(builder.mem.wr_err)} write errors, "
           f"{len(builder.rd_delay)} delayed beats")
+    hot_jobs = sum(r.kind != fm.KIND_GATHER for r in results)
+    hits = sum(len(r.hot_hits) for r in results)
+    bursts = sum(len(r.row_bursts) for r in results)
+    print(f"gen: {hot_jobs} pin and unpin jobs, {hits} cache hits, {bursts} row bursts, "
+          f"cache registers {' '.join(str(v) for v in builder.engine.hot.registers())}")
 
 
 if __name__ == "__main__":
