@@ -583,7 +583,7 @@ class CaseBuilder:
         target = fm.hot_set(ref_addr, self.build.hot_sets)
         tinfo = self.table_ref(job, table)
         skip = parse_int(row.get("skip", 0))
-        for index in range(tinfo["rows"]):
+        for index in range(parse_int(row.get("from", 0)), tinfo["rows"]):
             addr = tinfo["base"] + index * tinfo["pitch"]
             if addr != ref_addr and fm.hot_set(addr, self.build.hot_sets) == target:
                 if skip == 0:
