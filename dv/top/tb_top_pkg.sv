@@ -116,7 +116,7 @@ package tb_top_pkg;
   bit hot_regs_configured;
   int unsigned hot_regs_expect[HOT_REGS];
 
-  // Row bursts as (address, ARLEN), counted per key
+  // Row bursts as (address, beats), counted per key
   int unsigned bursts_expect[longint unsigned];
   int unsigned bursts_seen[longint unsigned];
   int unsigned bursts_expect_total;
@@ -287,8 +287,12 @@ package tb_top_pkg;
           string rest;
           hot_inject_case_t inject;
           void'($fgets(rest, fd));
-          applied = 1;
+          applied = -1;
           fields = $sscanf(rest, "%d %h %d", number, inject.inject, applied);
+
+          // Without the model's word, the flip counts as applied unless it aims at the reserved
+          // target
+          if (applied < 0) applied = inject.inject[19:18] != 2'd3;
           fields = (fields == 2 || fields == 3) ? 0 : -1;
           inject.applied = applied != 0;
           hot_injects[number] = inject;
@@ -444,17 +448,17 @@ package tb_top_pkg;
     end
   endfunction
 
-  function automatic longint unsigned burst_key(addr_t addr, int unsigned len);
-    return (longint'(addr) << 8) | longint'(len & 8'hFF);
+  function automatic longint unsigned burst_key(addr_t addr, int unsigned beats);
+    return (longint'(addr) << 9) | longint'(beats & 9'h1FF);
   endfunction
 
-  // Load the row bursts the model predicts, one ADDR ARLEN line each
+  // Load the row bursts the model predicts, one ADDR BEATS line each
   function automatic void load_bursts(string path);
     image_line_t lines[$];
     read_lines(path, 1'b1, lines);
     foreach (lines[k]) begin
       longint unsigned key;
-      if (lines[k].data > 255) begin
+      if (lines[k].data == 0 || lines[k].data > 256) begin
         report_unparsed(path, k + 1);
         return;
       end
@@ -521,9 +525,9 @@ package tb_top_pkg;
   endfunction
 
   // Record a row burst accepted on a read port
-  function automatic void record_burst(addr_t addr, int unsigned len);
+  function automatic void record_burst(addr_t addr, int unsigned beats);
     longint unsigned key;
-    key = burst_key(addr, len);
+    key = burst_key(addr, beats);
     bursts_seen[key] = bursts_seen.exists(key) ? bursts_seen[key] + 1 : 1;
     bursts_seen_total++;
   endfunction
@@ -547,8 +551,8 @@ package tb_top_pkg;
       differing++;
       error_count++;
       if (shown < BURST_DIFF_LINES) begin
-        $display("MISS row burst 0x%012h ARLEN %0d: issued %0d times, expected %0d (seed %0d)",
-                 keys[k] >> 8, keys[k] & 8'hFF, seen, expected, case_seed);
+        $display("MISS row burst 0x%012h of %0d beats: issued %0d times, expected %0d (seed %0d)",
+                 keys[k] >> 9, keys[k] & 9'h1FF, seen, expected, case_seed);
         shown++;
       end
     end
