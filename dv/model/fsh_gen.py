@@ -589,6 +589,8 @@ class CaseBuilder:
                 if skip == 0:
                     return index
                 skip -= 1
+        if "fallback" in row:
+            return parse_int(row["fallback"])
         raise CaseError(f"table {table} of job {job} has too few rows in the set of row 0x{ref_addr:x}")
 
     def resolve_entry(self, item):
@@ -1144,7 +1146,139 @@ def pick_scenarios(seed, jobs):
 
 
 def random_job_count(seed, jobs, scenarios=False):
-    return pick_scenarios(seed, jobs)["jobs"] if scenarios else jobs
+    plan = pick_scenarios(seed, jobs) if scenarios else None
+    count = plan["jobs"] if plan else jobs
+    return count + len(hot_slots(seed, count, plan))
+
+
+# Pin and unpin jobs between the gather jobs of a random case
+HOT_SEED_RATE = 0.6
+HOT_LOOKUP_RATE = 0.7
+HOT_PIN_RATE = 0.35
+HOT_UNPIN_RATE = 0.2
+HOT_UNPIN_ALL_RATE = 0.1
+HOT_FAULT_RATE = 0.15
+HOT_ENTRIES_MAX = 24
+
+
+def hot_slots(seed, count, plan):
+    """(gather position, kind) of every pin and unpin job of a random case, from the seed
+    alone. Cases that check STOP, fill the completion queue or flip scratchpad bits get none,
+    because those checks count on the gather jobs alone."""
+    if plan and (plan["stop"] or plan["cq_full"] or plan["ecc_job"] is not None):
+        return []
+    rng = np.random.default_rng(seed + 5000011)
+    if rng.random() >= HOT_SEED_RATE:
+        return []
+    slots = []
+    pinned = False
+    for position in range(count):
+        roll = rng.random()
+        if pinned and roll < HOT_UNPIN_ALL_RATE:
+            slots.append((position, "unpin_all"))
+        elif pinned and roll < HOT_UNPIN_ALL_RATE + HOT_UNPIN_RATE:
+            slots.append((position, "unpin"))
+        if rng.random() < HOT_PIN_RATE or (position == 0 and count > 1 and not slots):
+            slots.append((position, "pin"))
+            pinned = True
+    return slots
+
+
+def random_rows(rng, job, count):
+    """(table, row) pairs of a gather spec, mostly rows its bags look up."""
+    looked_up = []
+    for t, tspec in enumerate(job["tables"]):
+        rows = table_rows(job, t)
+        looked_up += [(t + 1, int(i)) for bag in tspec["bags"] for i in bag if 0 <= i < rows]
+    picks = []
+    for _ in range(count):
+        if looked_up and rng.random() < 0.8:
+            picks.append(looked_up[int(rng.integers(0, len(looked_up)))])
+        else:
+            t = int(rng.integers(0, len(job["tables"])))
+            picks.append((t + 1, int(rng.integers(0, table_rows(job, t)))))
+    return picks
+
+
+def add_hot_jobs(case, seed, slots):
+    """Put pin and unpin jobs between the gather jobs and set flags[6] on most gathers. A pin
+    list names rows of the gathers up to the next unpin-all, with repeats, rows that no bag
+    looks up, rows that fill a set and now and then a bad entry or a failing read."""
+    if not slots:
+        return
+    rng = np.random.default_rng(seed + 5000029)
+    gathers = case["jobs"]
+    for job in gathers:
+        job["hot"] = bool(rng.random() < HOT_LOOKUP_RATE)
+
+    # Final job numbers of the gathers
+    order = []
+    for position, job in enumerate(gathers):
+        order += [("hot", kind) for p, kind in slots if p == position]
+        order.append(("gather", position))
+    number = {item[1]: k for k, item in enumerate(order) if item[0] == "gather"}
+
+    jobs = []
+    pinned = []
+    for k, (what, value) in enumerate(order):
+        if what == "gather":
+            jobs.append(gathers[value])
+            continue
+        tag = int(rng.integers(0, 1 << 32))
+        if value == "unpin_all":
+            jobs.append({"kind": "unpin_all", "tag": tag})
+            pinned = []
+            continue
+        if value == "unpin":
+            chosen = [pinned[int(rng.integers(0, len(pinned)))] for _ in range(int(rng.integers(1, 5)))] if pinned else []
+            jobs.append({"kind": "unpin", "tag": tag, "entries": chosen or [dict(pinned_stub(gathers, number))]})
+            continue
+
+        # Rows of the gathers up to the next unpin-all
+        ahead = []
+        for later in order[k + 1:]:
+            if later == ("hot", "unpin_all"):
+                break
+            if later[0] == "gather" and gathers[later[1]]["tables"]:
+                ahead.append(later[1])
+        if not ahead:
+            ahead = [len(gathers) - 1]
+        entries = []
+        for _ in range(int(rng.integers(1, HOT_ENTRIES_MAX + 1))):
+            g = ahead[int(rng.integers(0, len(ahead)))]
+            table, row = random_rows(rng, gathers[g], 1)[0]
+            entries.append({"job": number[g], "table": table, "row": row})
+        if rng.random() < 0.3:
+            entries.insert(int(rng.integers(0, len(entries) + 1)), dict(entries[int(rng.integers(0, len(entries)))]))
+        if rng.random() < 0.25:
+            # Rows of one set, one more than a set holds now and then
+            ref = entries[int(rng.integers(0, len(entries)))]
+            for skip in range(int(rng.integers(2, 6))):
+                entries.append({"job": ref["job"], "table": ref["table"],
+                                "row": {"same_set_as": dict(ref), "skip": skip, "fallback": ref["row"]}})
+        job = {"kind": "pin", "tag": tag, "entries": entries}
+        if rng.random() < HOT_FAULT_RATE:
+            fault = str(rng.choice(["list", "row", "format", "dim", "align"]))
+            position = int(rng.integers(0, len(entries)))
+            if fault == "list":
+                job["list_errors"] = [{"entry": position, "resp": str(rng.choice(["slverr", "decerr"]))}]
+            elif fault == "row":
+                job["row_errors"] = [{"entry": position, "resp": str(rng.choice(["slverr", "decerr"]))}]
+            elif fault == "format":
+                entries[position]["set_format"] = int(rng.integers(7, 256))
+            elif fault == "dim":
+                entries[position]["set_dim"] = pick(rng, [0, 8, 24, 4096])
+            else:
+                entries[position]["addr_offset"] = pick(rng, [4, 8, 1 << 48])
+        pinned += [entry for entry in entries if isinstance(entry["row"], int) and len(entry) == 3]
+        jobs.append(job)
+    case["jobs"] = jobs
+
+
+def pinned_stub(gathers, number):
+    """An unpin entry for a row that was never pinned."""
+    g = len(gathers) - 1
+    return {"job": number[g], "table": 1, "row": 0}
 
 
 def random_ecc_job(rng, build, hold):
@@ -1290,6 +1424,7 @@ def random_case(seed, build, jobs, budget, scenarios=False):
         case["jobs"].append(random_job(rng, build, shape, job_budget, rejectable, cycles, shared))
     if plan:
         add_scenarios(case, plan, seed, build)
+    add_hot_jobs(case, seed, hot_slots(seed, count, plan))
     return case
 
 

@@ -713,6 +713,289 @@ def check_fp8_nan():
                 check(ok, f"{label}: pairs give {[hex(int(v)) for v in out[:3]]}")
 
 
+# Hot-row cache
+
+def slow_set(addr, sets):
+    """Set bit k is the XOR of every address bit A[i] with i mod log2(sets) = k."""
+    width = sets.bit_length() - 1
+    bits = addr >> 4
+    folded = 0
+    for i in range(44):
+        folded ^= ((bits >> i) & 1) << (i % width)
+    return folded
+
+
+def hot_engine(case, build=fm.BUILDS["default"], seed=1, build_name="default"):
+    builder, results = gen.run_case(case, build, seed, build_name)
+    return builder, results, builder.engine.hot
+
+
+def pin_job(entries, **extra):
+    spec = {"kind": "pin", "tag": 0x77, "entries": entries}
+    spec.update(extra)
+    return spec
+
+
+def row(job, table, index):
+    return {"job": job, "table": table, "row": index}
+
+
+def way_rows(hot, addr):
+    """(state, address) of every way of the set of an address."""
+    return [(way.state, fm.unpack_hot_tag(way.tag)[0]) for way in hot.ways[fm.hot_set(addr, hot.build.hot_sets)]]
+
+
+def check_hot_set_fold():
+    section("hot-row cache set fold")
+    rng = np.random.default_rng(31)
+    addrs = [int(a) * 16 for a in rng.integers(0, 1 << 44, 4000, dtype=np.uint64)] + [0, (1 << 48) - 16]
+    for sets in (16, 32, 64, 128, 256):
+        misses = [a for a in addrs if fm.hot_set(a, sets) != slow_set(a, sets)]
+        check(not misses, f"set fold of {sets} sets differs at 0x{misses[0]:x}" if misses else "")
+    for addr in addrs[:500]:
+        bits = addr >> 4
+        slices = [(bits >> shift) & 0xFF for shift in (0, 8, 16, 24, 32)] + [(bits >> 40) & 0xF]
+        want = 0
+        for value in slices:
+            want ^= value
+        check(fm.hot_set(addr, 256) == want, f"256-set fold of 0x{addr:x} differs from the slices of bits 11:4 to 47:44")
+    print(f"model: {len(addrs)} addresses folded for 16 to 256 sets")
+
+
+def check_hot_tag():
+    section("hot-row cache tag entry")
+    rng = np.random.default_rng(32)
+    for _ in range(500):
+        addr = int(rng.integers(0, 1 << 44)) * 16
+        fmt = int(rng.integers(0, 7))
+        dim = 16 * int(rng.integers(1, 17))
+        beat = int(rng.integers(0, 1024))
+        bits = fm.pack_hot_tag(addr, fmt, dim, beat)
+        ok = fm.unpack_hot_tag(bits) == (addr, fmt, dim, beat) and fm.hot_tag_good(bits) and bits >> 62 == 0
+        ok = ok and bits & ((1 << 44) - 1) == addr >> 4 and (bits >> 44) & 7 == fmt and (bits >> 47) & 15 == dim // 16 - 1
+        ok = ok and (bits >> 51) & 0x3FF == beat and bin(bits).count("1") % 2 == 0
+        check(ok, f"tag of 0x{addr:x} format {fmt} D {dim} beat {beat}")
+        flip = int(rng.integers(0, 62))
+        check(not fm.hot_tag_good(bits ^ (1 << flip)), "one flipped tag bit passes parity")
+        check(fm.hot_tag_good(bits ^ (1 << flip) ^ (1 << ((flip + 1) % 62))), "two flipped tag bits fail parity")
+
+
+def check_hot_pin_rules():
+    section("hot-row cache pin and unpin rules")
+    fp8 = {"format": "fp8_e4m3", "rows": 4096, "bags": [[0]]}
+    gather = {"tag": 0x88, "batch": 1, "dim": 16, "hot": True, "tables": [fp8, {"format": "int8", "rows": 16, "bags": [[0]]}]}
+
+    def same(skip, ref=0):
+        return {"same_set_as": row(1, 1, ref), "skip": skip}
+
+    # Way choice: the lowest way that is neither valid nor taken
+    ways = fm.BUILDS["default"].hot_ways
+    case = {"jobs": [pin_job([row(1, 1, 0)] + [row(1, 1, same(k)) for k in range(ways - 1)]), gather,
+                     {"kind": "unpin", "tag": 1, "entries": [row(1, 1, same(0))]}, gather,
+                     pin_job([row(1, 1, same(ways - 1))]), gather]}
+    builder, results, hot = hot_engine(case)
+    addr = builder.jobs[4]["entries"][0][0]
+    states = way_rows(hot, addr)
+    check(states[1] == (fm.WAY_VALID, addr), f"a pin after an unpin takes the freed way 1: {states}")
+    check(all(state == fm.WAY_VALID for state, _ in states), "the set is not full again")
+
+    # Duplicates adjacent and far apart, and a failed first copy
+    entries = [row(1, 1, 0), row(1, 1, 0), row(1, 1, 1), row(1, 2, 0), row(1, 1, 1), row(1, 1, 4), row(1, 1, 4)]
+    case = {"jobs": [pin_job(entries, row_errors=[{"entry": 5}]), gather]}
+    builder, results, hot = hot_engine(case)
+    outcomes = results[0].outcomes
+    check(outcomes == [0, None, 0, 0, None, fm.ERR_RD, None], f"duplicate and failed-copy outcomes {outcomes}")
+    c = results[0].completion
+    check((c.errors, c.code, c.sample_min, c.feature, c.poisoned) == (0x10, fm.ERR_RD, 5, 0, 1),
+          f"completion of a pin job with one failed entry {c}")
+    check(hot.entries == 3 and hot.fill == 8, f"entries {hot.entries} and fill {hot.fill} after a failed copy")
+    failed_addr = builder.jobs[0]["entries"][5][0]
+    check(all(a != failed_addr or s != fm.WAY_VALID for s, a in way_rows(hot, failed_addr)),
+          "a failed row is left pinned")
+
+    # The failed way stays taken until the job ends, then serves the next job
+    case = {"jobs": [pin_job([row(1, 1, 0), row(1, 1, same(0)), row(1, 1, same(1))], row_errors=[{"entry": 1}]),
+                     gather, pin_job([row(1, 1, same(2))]), gather]}
+    builder, results, hot = hot_engine(case)
+    third = builder.jobs[0]["entries"][2][0]
+    fourth = builder.jobs[2]["entries"][0][0]
+    states = way_rows(hot, third)
+    check(results[0].outcomes == [0, fm.ERR_RD, 0], f"failed way outcomes {results[0].outcomes}")
+    check(states[2] == (fm.WAY_VALID, third) and states[1] == (fm.WAY_VALID, fourth),
+          f"the later entry skips the failed way, and the next job takes it: {states}")
+
+    # A full set
+    case = {"jobs": [pin_job([row(1, 1, 0)] + [row(1, 1, same(k)) for k in range(ways)] + [row(1, 1, 1)]), gather]}
+    builder, results, hot = hot_engine(case)
+    check(results[0].outcomes == [0] * ways + [fm.ERR_HOT_FULL, 0], f"full set outcomes {results[0].outcomes}")
+    c = results[0].completion
+    check((c.errors, c.code, c.sample_min, c.poisoned) == (0x80, fm.ERR_HOT_FULL, ways, 1), f"full set completion {c}")
+
+    # A full data store on the small build: 255 rows of two beats, a row of four, a row of two
+    small = fm.BUILDS["small"]
+    table = {"format": "fp32", "rows": 300, "bags": [[0]]}
+    store = {"tag": 0x89, "batch": 1, "dim": 16, "hot": True, "tables": [table, {"format": "fp32", "rows": 4, "bags": [[0]]}]}
+    wide = {"tag": 0x8A, "batch": 1, "dim": 64, "hot": True, "tables": [{"format": "fp32", "rows": 4, "bags": [[0]]}]}
+    entries = [{"job": 1, "table": 1, "rows": list(range(255))}, row(2, 1, 0), row(1, 2, 0), row(1, 2, 1)]
+    builder, results, hot = hot_engine({"jobs": [pin_job(entries), store, wide]}, small, 1, "small")
+    outcomes = results[0].outcomes
+    check(outcomes == [0] * 255 + [fm.ERR_HOT_FULL, 0, fm.ERR_HOT_FULL] and hot.fill == 512,
+          f"full store outcomes {outcomes[250:]}, fill {hot.fill}")
+    check(hot.fill % 2 == 0, "odd fill pointer")
+
+    # Unpin list and unpin all
+    case = {"jobs": [pin_job([row(1, 1, k) for k in range(6)] + [row(1, 2, 0)]), gather,
+                     {"kind": "unpin", "tag": 2, "entries": [row(1, 1, 1), row(1, 1, 9), row(1, 2, 0),
+                                                              {**row(1, 1, 3), "set_format": "fp8_e5m2"},
+                                                              {**row(1, 1, 2), "set_dim": 32},
+                                                              {**row(1, 1, 4), "set_format": 7}]},
+                     gather]}
+    builder, results, hot = hot_engine(case)
+    check(hot.entries == 5, f"{hot.entries} entries after unpinning two rows, expected 5")
+    check(results[2].outcomes == [0, 0, 0, 0, 0, fm.ERR_DESC_INVALID], f"unpin outcomes {results[2].outcomes}")
+    check(hot.fill == 14, f"unpin gave back data-store beats, fill {hot.fill}")
+    builder, results, hot = hot_engine({"jobs": case["jobs"] + [{"kind": "unpin_all", "tag": 3,
+                                                                 "desc": {"table_addr": 7, "batch": 0}}, gather]})
+    check(hot.entries == 0 and hot.fill == 0 and results[4].completion.errors == 0, "unpin all with a bad list address")
+    check(len(results[5].hot_hits) == 0, "a hit after unpin all")
+
+    # Rejected pin jobs, and kinds above 3
+    for name, desc, code in (("batch zero", {"batch": 0}, fm.ERR_DESC_INVALID),
+                             ("list address unaligned", {"table_addr": 0x1000_0010}, fm.ERR_DESC_INVALID),
+                             ("list address at 2^48", {"table_addr": 1 << 48}, fm.ERR_DESC_INVALID),
+                             ("kind 4", {"kind": 4}, fm.ERR_DESC_INVALID)):
+        builder, results, hot = hot_engine({"jobs": [pin_job([row(1, 1, 0)], desc=desc), gather]})
+        c = results[0].completion
+        check((c.errors, c.code, c.poisoned, c.tag) == (1 << (code - 1), code, 0, 0x77) and hot.entries == 0,
+              f"{name}: pin job not rejected ({c})")
+
+    # Bad entries and list read errors
+    entries = [{**row(1, 1, 0), "addr_offset": 8}, {**row(1, 1, 1), "set_format": 7}, {**row(1, 1, 2), "set_dim": 8},
+               {**row(1, 1, 3), "set_dim": 272}, row(1, 1, 4), row(1, 1, 5), row(1, 1, 6), row(1, 1, 7), row(1, 1, 8)]
+    builder, results, hot = hot_engine({"jobs": [pin_job(entries, list_errors=[{"entry": 5}]), gather]})
+    want = [fm.ERR_DESC_INVALID] * 4
+    first_beat = (builder.jobs[0]["list_addr"] + 5 * 16) // 64
+    want += [fm.ERR_RD if (builder.jobs[0]["list_addr"] + k * 16) // 64 == first_beat else 0 for k in range(4, 9)]
+    check(results[0].outcomes == want, f"bad entries and a list beat error: {results[0].outcomes}, expected {want}")
+    c = results[0].completion
+    check((c.errors, c.code, c.sample_min, c.poisoned) == (0x12, fm.ERR_DESC_INVALID, 0, 4 + want.count(fm.ERR_RD)),
+          f"completion of bad entries {c}")
+
+
+def spec_bursts(addr, size):
+    first = addr - addr % 64
+    beats = -(-(addr - first + size) // 64)
+    out = []
+    while beats:
+        room = (4096 - first % 4096) // 64
+        take = min(beats, room)
+        out.append((first, take))
+        first += take * 64
+        beats -= take
+    return out
+
+
+def check_hot_lookups():
+    section("hot-row cache lookups, copies and row bursts")
+    formats = ("fp32", "fp16", "bf16", "int8", "int4", "fp8_e4m3", "fp8_e5m2")
+    bags = [[[0, 1, 5], [45, 7, 0], []]] + [[[0, 1, 5], [2, 7, 0], []]] * 6 + [[[1, 2], [52], [3]]]
+    tables = [{"format": f, "rows": 40, "bags": b} for f, b in zip(formats, bags)]
+    tables.append({"format": "int8", "rows": 80, "page_offset": "0xf80", "bags": bags[-1]})
+    gather = {"tag": 0x90, "batch": 3, "dim": 64, "hot": True, "tables": tables}
+
+    def again(tag, hot, **extra):
+        job = {"tag": tag, "batch": 3, "dim": 64, "hot": hot,
+               "tables": [{"rows_of": {"job": 1, "table": t + 1}, "bags": b} for t, b in enumerate(bags)]}
+        job.update(extra)
+        return job
+
+    entries = [{"job": 1, "table": t, "rows": [0, 1, 2]} for t in range(1, 9)] + [row(1, 8, 52)]
+    builder, results, hot = hot_engine({"jobs": [pin_job(entries), gather, again(0x91, False)]})
+    warm, plain = results[1], results[2]
+
+    # Same table vectors with and without lookups, since memory did not change. Each job has
+    # its own dense matrix
+    check(np.array_equal(fm.f32_bits(warm.pooled[:, 1:]), fm.f32_bits(plain.pooled[:, 1:])), "a hit differs from a memory read")
+    got = [(r.completion.errors, r.completion.code, r.completion.sample_min, r.completion.feature, r.completion.poisoned)
+           for r in (warm, plain)]
+    check(got[0] == got[1] == (0x08, fm.ERR_IDX_RANGE, 1, 1, 1), f"completions with and without lookups {got}")
+
+    # Bursts: every miss and dense row, never a hit or a poisoned request
+    desc = warm.desc
+    want_hot, want_cold = [], []
+    for sample in range(desc.batch):
+        want_hot += spec_bursts(desc.dense_addr + sample * 64 * 4, 256)
+        want_cold += spec_bursts(plain.desc.dense_addr + sample * 64 * 4, 256)
+        for t, table in enumerate(warm.tables):
+            for index in bags[t][sample]:
+                if index >= table.rows:
+                    continue
+                bursts = spec_bursts(table.base + index * fm.row_pitch(table.fmt, 64), fm.row_bytes(table.fmt, 64))
+                want_cold += bursts
+                if index not in (0, 1, 2) and not (t == 7 and index == 52):
+                    want_hot += bursts
+    check(sorted(warm.row_bursts) == sorted(want_hot), f"row bursts with hits: {len(warm.row_bursts)}, expected {len(want_hot)}")
+    check(sorted(plain.row_bursts) == sorted(want_cold), f"row bursts without lookups: {len(plain.row_bursts)}, expected {len(want_cold)}")
+    check(len(spec_bursts(warm.tables[7].base + 52 * 80, 72)) == 2, "the page-crossing INT8 row is not split")
+    check((hot.counts["lookups"], hot.counts["hits"]) == (45, 30) and len(warm.hot_hits) == 30,
+          f"lookups {hot.counts['lookups']} and hits {hot.counts['hits']}, expected 45 and 30")
+
+    # The copy is taken at pin time
+    patch = {"jobs": [pin_job([row(1, 1, 0)]), dict(gather, patch=[row(1, 1, 0)]), again(0x92, True), again(0x93, False)]}
+    builder, results, hot = hot_engine(patch)
+    check(np.array_equal(fm.f32_bits(results[1].pooled[:, 1]), fm.f32_bits(results[2].pooled[:, 1]))
+          and results[2].stale_hits == 2,
+          "a hit after a memory change does not read the pinned copy")
+    check(not np.array_equal(fm.f32_bits(results[2].pooled[0, 1]), fm.f32_bits(results[3].pooled[0, 1])),
+          "a gather without lookups does not read the changed row")
+
+
+def check_hot_ecc():
+    section("hot-row cache ECC and tag parity")
+    gather = {"tag": 0x99, "batch": 2, "dim": 16, "hot": True,
+              "tables": [{"format": "fp8_e4m3", "rows": 16, "bags": [[1], [1, 1]]},
+                         {"format": "int8", "rows": 16, "bags": [[0], [2]]}]}
+
+    def one(entry, target, bits, word=0):
+        case = {"jobs": [pin_job([entry], hot_inject={"target": target, "bits": bits, "word": word}), gather]}
+        builder, results, hot = hot_engine(case)
+        return results[1], hot
+
+    # FP8 row 1 sits at bytes 16 to 31 of its beat, in codewords 2 and 3
+    for word, bits, want in ((2, [5], (3, 0, 0)), (3, [1, 70], (0, 3, 3)), (0, [1, 2], (0, 0, 0)), (4, [7], (0, 0, 0)),
+                             (2, [72], (0, 0, 0))):
+        result, hot = one(row(1, 1, 1), "data", bits, word)
+        got = (hot.counts["corrected"], hot.counts["uncorrected"], result.completion.poisoned)
+        check(got == (want[0], want[1], 2 if want[1] else 0), f"data flip word {word} bits {bits}: {got}")
+
+    # INT8 row 0: elements in codewords 0 and 1, scale and bias bytes in codeword 2 not checked
+    result, hot = one(row(1, 2, 0), "data", [3, 4], 2)
+    check(hot.counts["uncorrected"] == 0 and result.completion.errors == 0, "scale and bias bytes checked in the data store")
+    result, hot = one(row(1, 2, 0), "side", [9])
+    check(hot.counts["corrected"] == 1 and result.completion.errors == 0, "side single flip")
+    result, hot = one(row(1, 2, 0), "side", [9, 66])
+    bursts_clean = len(one(row(1, 2, 0), "side", [80])[0].row_bursts)
+    check(hot.counts["uncorrected"] == 1 and result.completion.code == fm.ERR_ECC_UE and result.completion.feature == 2
+          and len(result.row_bursts) == bursts_clean and hot.counts["hits"] == 1,
+          f"side double flip: {result.completion}, bursts {len(result.row_bursts)}")
+
+    # Tag flips: one bit fails parity on every lookup of the set, two bits change the entry
+    result, hot = one(row(1, 1, 1), "tag", [61])
+    check(hot.counts["parity"] == 3 and hot.counts["hits"] == 0, f"parity bit flip: {hot.counts}")
+    result, hot = one(row(1, 1, 1), "tag", [4])
+    check(hot.counts["parity"] == 3 and hot.counts["hits"] == 0, f"address bit flip: {hot.counts}")
+    result, hot = one(row(1, 1, 1), "tag", [10, 20])
+    check(hot.counts["parity"] == 0 and hot.counts["hits"] == 0 and hot.entries == 1, f"two-bit tag flip: {hot.counts}")
+    result, hot = one(row(1, 1, 1), "reserved", [3])
+    check(hot.inject & fm.HOT_INJECT_ARM and hot.counts["hits"] == 3, "reserved target")
+
+    # Reset empties the cache and disarms the injection
+    builder, results, hot = hot_engine({"jobs": [pin_job([row(1, 1, 1)]), gather]})
+    hot.write_inject(0x10005)
+    builder.engine.reset()
+    check(hot.entries == 0 and hot.fill == 0 and hot.inject == 0 and hot.counts["lookups"] == 0, "reset leaves cache state")
+
+
 def check_generator(out_dir):
     section("generator files")
     case_dir = os.path.join(out_dir, "random_small")
@@ -768,6 +1051,17 @@ def check_onnx(hand_jobs):
     misses = onnx_check.check_job(builder.mem, result, log=lambda _: None)
     check(misses > 0, "onnxruntime cross-check misses a wrong pooled vector")
 
+    # Gathers with cache hits are checked against memory, and left out once a pinned row changed
+    tables = [table("int8", 20, [[1, 2, 3], [4, 1]]), table("fp8_e5m2", 20, [[5, 6], [7]])]
+    gather = job(tables, dim=32, hot=True)
+    again = job([{"rows_of": {"job": 1, "table": t + 1}, "bags": spec["bags"]} for t, spec in enumerate(tables)],
+                dim=32, hot=True)
+    pin = {"kind": "pin", "tag": 1, "entries": [{"job": 1, "table": 1, "rows": [1, 2]}, {"job": 1, "table": 2, "row": 5}]}
+    builder, results = run({"jobs": [pin, dict(gather, patch=[{"job": 1, "table": 1, "row": 1}]), again]}, seed=6)
+    checked, misses = onnx_check.check_results(builder.mem, results)
+    check(len(results[1].hot_hits) == 4 and results[2].stale_hits == 2 and checked == 1 and misses == 0,
+          f"onnxruntime cross-check of cache jobs: {checked} jobs, {misses} misses")
+
     # Check the jobs with FP8 tables, which the graph widens with its own Cast
     for image, result in hand_jobs:
         checked, misses = onnx_check.check_results(image.mem, [result])
@@ -801,6 +1095,11 @@ def main():
         check_layout_and_modes()
         hand_jobs = check_seven_formats()
         check_fp8_row_size()
+        check_hot_set_fold()
+        check_hot_tag()
+        check_hot_pin_rules()
+        check_hot_lookups()
+        check_hot_ecc()
         check_generator(args.out)
         check_directed_cases(args.out)
         check_onnx(hand_jobs)

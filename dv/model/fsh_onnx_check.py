@@ -42,9 +42,9 @@ def load_case(case_dir):
     with open(os.path.join(case_dir, "config.txt")) as f:
         for line in f:
             words = line.split()
-            if words and words[0] in ("build", "ring"):
+            if words and words[0] in ("build", "hot", "ring"):
                 config[words[0]] = words[1:]
-    build = fm.Build(*[int(v) for v in config["build"]])
+    build = fm.Build(*[int(v) for v in config["build"] + config["hot"]])
     ring_base, ring_size, num_jobs = int(config["ring"][0], 16), int(config["ring"][1]), int(config["ring"][2])
     return mem, build, ring_base, ring_size, num_jobs
 
@@ -213,7 +213,9 @@ def check_job(mem, result, log=print):
 
 
 def clean(result):
-    if result.rejected or result.completion.errors:
+    """A gather job without errors and with finite values. A job whose cache hits read a copy
+    that memory no longer holds is left out, because the graph reads memory."""
+    if result.kind != fm.KIND_GATHER or result.rejected or result.completion.errors or result.stale_hits:
         return False
     return bool(np.all(np.isfinite(result.pooled))) and bool(np.all(np.isfinite(result.dense_raw)))
 
@@ -223,7 +225,7 @@ def check_results(mem, results, log=print):
     misses = 0
     for k, result in enumerate(results):
         if not clean(result):
-            log(f"onnx: job {k} skipped (rejected, poisoned or not finite)")
+            log(f"onnx: job {k} skipped (pin or unpin, rejected, poisoned, not finite or stale cache hits)")
             continue
         job_misses = check_job(mem, result, log)
         desc = result.desc

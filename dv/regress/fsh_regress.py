@@ -226,6 +226,14 @@ def coverage(args, runs, build):
         count("stray R beats", case.get("stray", {}).get("r", 0))
         count("stray B responses", case.get("stray", {}).get("b", 0))
         for job in case["jobs"]:
+            if job.get("kind", "gather") != "gather":
+                count(f"{job['kind']} jobs")
+                count("pin and unpin list entries", len(job.get("entries", [])))
+                count("pin list read errors", len(job.get("list_errors", [])))
+                count("pin row read errors", len(job.get("row_errors", [])))
+                count("pin entries that fill a set", sum(isinstance(e["row"], dict) for e in job.get("entries", [])))
+                continue
+            count("gathers with flags[6]", int(job.get("hot", False)))
             features = len(job["tables"]) + 1
             count(f"mode {job['mode']}")
             count(f"values {job['values']}")
