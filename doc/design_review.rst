@@ -221,3 +221,89 @@ named passed on the design with FP8 tables.
        checks of ``test-model``, and the FP8 NaN corner bags of
        ``test-pool``.
      - passes
+
+Pinned hot-row cache
+====================
+
+The plan for the pinned hot-row cache was reviewed by one reviewer, who
+worked concrete cases through it. Each covering case runs in
+``test-top-directed`` on the default and small builds against the reference
+model, which predicts every output byte, completion entry, cache register
+and row burst. The last column says what those runs gave on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 27 20 15
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - A BF16 row at D = 16 is pinned right after reset. It fills one beat,
+       the next row starts at beat 2, and beat 1 is never written. A hit
+       reads both beats of the pair and checks beat 1's power-up contents,
+       which fail most of the time, so a good row poisons its bag with
+       ``ECC_UE``. A double error in bytes of a neighbouring row in a shared
+       beat poisons a good row in the same way.
+     - high
+     - The fill writes encoded zeros into the beats a row occupies past its
+       last beat, and a hit checks only the codewords that hold the row's
+       elements. Tag parity counts only valid ways.
+     - ``hot_odd_beats`` (rows of one and three beats pinned right after
+       reset and hit, with no ECC count allowed) and ``hot_neighbour_ue``
+       (double flips into codewords of neighbouring rows, padding and an
+       INT8 scale and bias in the row's own beat, then one into the row's
+       own codeword that must poison).
+     - see below
+   * - A pin list names row A twice. If the second entry is checked against
+       valid ways only, it takes a second way and a lookup of A matches two
+       ways. If it matches the way being filled and counts as pinned, an
+       SLVERR on the first copy leaves A unpinned while the completion says
+       it is pinned.
+     - high
+     - An entry that matches a valid way or a way being filled is a
+       duplicate. It changes nothing and counts as neither pinned nor
+       failed. A lookup matches at most one way, which a checker asserts.
+     - ``hot_dup`` (a row twice adjacent, a row twice far apart, and a row
+       whose first copy fails with SLVERR named again), with the completion,
+       the hits and the row bursts of the next gather checked.
+     - see below
+   * - Gather, pin, gather in one ring. The pin descriptor is fetched while
+       the first gather drains, so the kind is known only after the fetch.
+       If the pin job waits for zero jobs in flight while counting itself,
+       it waits forever, and the old path would load its list as a table
+       array and send a job token.
+     - medium
+     - Every descriptor is fetched and checked as before. A pin or unpin job
+       loads nothing and sends no token, starts once every earlier
+       completion is written, and no later descriptor is fetched until its
+       own completion is written. Its start stamp is its descriptor read.
+     - ``hot_ring`` (gather with slow rows, pin, gather, unpin list,
+       gather, unpin all, gather in one doorbell) and ``hot_stop`` (STOP
+       with a pin job rung behind a gather).
+     - see below
+   * - An INT8 row at D = 64 at byte 4048 of a page takes two one-beat
+       reads, the second holding scale and bias. The first returns SLVERR
+       and the way is freed, a later entry of the same set takes it and
+       completes first, and the failed row's late second beat writes its
+       scale and bias over the new entry's.
+     - high
+     - A way stays taken until every read of its row has returned its last
+       beat. A failed entry's way stays taken until the job completes.
+     - ``hot_4k_fail`` (that row with SLVERR on its first burst and its
+       second burst held back 2,000 cycles, a later entry of the same set,
+       gathers of the later row in sum and weighted-sum mode, and a second
+       pin job that reuses the freed way).
+     - see below
+   * - An upset in a pinned INT8 row's bias makes every later bag that uses
+       the row wrong with no error, and no test can reach the tag parity
+       check because the injection flips only data codewords.
+     - medium
+     - Scale and bias are kept as one (72,64) SECDED codeword with the data
+       store's rules, and ``HOT_INJECT`` can flip a data codeword, a scale
+       and bias codeword or a tag entry.
+     - ``hot_inject`` (one and two bits into each of the three, bits beyond
+       the item's width and the reserved target), with the cache counters,
+       the ``ECC_UE`` poison and the parity misses read from memory.
+     - see below

@@ -773,6 +773,247 @@ therefore checks the issuer against the reorder buffer, not the row size
 itself. The row size is checked by ``test-idx``, which compares the beat
 count of every row request with its model, and by ``fp8_4k_rows``.
 
+Pinned hot-row cache
+====================
+
+The reference model keeps the cache of the build across the jobs of a case:
+the ways of every set, the copy of every pinned row, the flips armed by
+``HOT_INJECT`` and the cache registers. A pin or unpin job takes its list in
+order and decides every entry at once, because the specification makes no
+outcome depend on when the memory answers. A gather job with ``flags[6]``
+looks each row request up before it would read the row from memory.
+
+Model rules
+-----------
+
+=========================  ====================================================
+Rule                       What the model does
+=========================  ====================================================
+set                        XOR of the slices of address bits 47:4, log2
+                           ``HOT_SETS`` bits each, checked against a bit-by-bit
+                           form of the definition for 16 to 256 sets
+entry                      bits 43:0 address bits 47:4, 46:44 format, 50:47
+                           D / 16 - 1, 60:51 first beat, 61 even parity
+pin entry                  list beat error (``RD_ERR``), then the entry checks
+                           (``DESC_INVALID``), then the duplicate check against
+                           valid and taken ways, then the lowest free way and
+                           the room between the fill pointer and ``HOT_BEATS``
+                           (``HOT_FULL``), then the row read (``RD_ERR``)
+beats                      ceil((o + S) / 64) beats from the row's first beat,
+                           rounded up to even, the padding beats written as
+                           zeros
+failed entry               its beats stay used and its way stays taken until
+                           the job ends, so a later copy is a duplicate
+unpin list                 clears every valid way whose entry equals the list
+                           entry, gives no beats back
+unpin all                  clears every way and the fill pointer, never
+                           rejected
+completion                 failed entries in ``CQ_POISONED``, an error bit for
+                           each code among them, first error at the lowest
+                           failing position as the sample, feature 0
+lookup                     only in gathers with ``flags[6]``, never for the
+                           dense vector or a poisoned request (index out of
+                           range, failed index or weight read, bag with an
+                           offset error)
+hit                        reads the copy, issues no row burst, and checks
+                           each codeword holding elements once, scale and bias
+                           and neighbouring bytes left out
+scale and bias             one codeword read first on every INT8 or INT4 hit. A
+                           double error poisons the request with ``ECC_UE``,
+                           counts a lookup, a hit and one uncorrectable
+                           codeword, and reads neither the data store nor
+                           memory
+tag parity                 a valid way with bad parity never hits, and a
+                           lookup that finds one counts once in
+                           ``HOT_TAG_PARITY`` and reads memory
+row bursts                 every dense row and every row request that is
+                           neither poisoned nor a hit, split at 4 KB
+reset                      empties the cache, clears the counters and
+                           ``HOT_INJECT``
+=========================  ====================================================
+
+Where the specification leaves a choice, the model takes the following one.
+
+* A flip is applied to an item when the item is written. A tag entry is
+  written when its entry takes a way, a data beat when its read data
+  arrive, and a scale and bias codeword only for INT8 and INT4 rows. With
+  several rows in a pin job the model takes them in list order and beats in
+  beat order, which only a job of one row read in one burst guarantees, so
+  every directed flip uses such a job.
+* Two bit positions that are equal flip one bit, as for ``ECC_INJECT``. A
+  flip applied to a position beyond the item's width changes nothing and
+  still clears ``ARM``.
+* A tag flip changes the entry for pin and unpin jobs too, since they
+  compare entries without checking parity.
+* ``HOT_TAG_PARITY`` counts every lookup whose set holds a valid way with
+  bad parity, also when another way of the set hits.
+
+Files for the testbench
+-----------------------
+
+``fsh_gen.py`` writes the cache's expected values beside the other case
+files.
+
+==========================================  ======================================
+Line or file                                Meaning
+==========================================  ======================================
+``hot <sets> <ways> <beats>``               build line for the ``BUILD2`` check
+``hot_inject <job> <value> <applied>``      ``HOT_INJECT`` written before the
+                                            doorbell of the job with every earlier
+                                            job completed, and whether the job
+                                            clears ``ARM``
+``patch <job>`` and ``patch.hex``           beats written into memory after the
+                                            job completes, lines of job, address
+                                            and beat
+``hot_regs`` with seven decimal values      ``HOT_LOOKUPS``, ``HOT_HITS``,
+                                            ``HOT_ENTRIES``, ``HOT_FILL``,
+                                            ``HOT_ECC_CORRECTED``,
+                                            ``HOT_ECC_UNCORR`` and
+                                            ``HOT_TAG_PARITY`` after the last
+                                            completion
+``row_bursts.txt``                          every row burst of the case as
+                                            address and beat count, compared as a
+                                            multiset
+``cq.txt``                                  the error field holds 8 bits and the
+                                            first code 4 bits (``HOT_FULL`` is
+                                            bit 7 and code 8)
+==========================================  ======================================
+
+The generator rings a separate doorbell for every job that has an
+injection and after every job that has a patch. A case that resets in
+mid-traffic takes no patch, because its second run would pin the patched
+rows.
+
+Directed cases
+--------------
+
+Every case runs on the default and small builds. The generator stops when
+the model does not give the completions, hit counts, row bursts, entry
+outcomes or cache registers that the case was written for.
+
+=======================  ==========================================================
+Case                     Contents
+=======================  ==========================================================
+``hot_pin_mixed``        56 rows of all seven formats at D = 64 and D = 16 pinned,
+                         then gathers of hits and misses with ``flags[6]`` set and
+                         clear, in every mode. INT8 and INT4 rows at D = 64 and FP8
+                         and INT4 rows at D = 16 start at all four 16-byte offsets
+                         of a beat. FP32 rows always start at offset 0, and FP16
+                         and BF16 rows at 0 or 32, because their pitch is a
+                         multiple of 32.
+``hot_odd_beats``        rows of one beat (BF16, FP32, INT8 at D = 16, FP8 and INT4
+                         at D = 48) pinned by the first job after reset and hit,
+                         and a BF16 row of D = 64 at byte 16 of its beat (three
+                         beats), with no ECC count allowed
+``hot_neighbour_ue``     flips into codewords of a pinned row's beat that hold a
+                         neighbouring FP8 row, INT8 padding or an INT8 scale and
+                         bias, which must change nothing, then a double flip into
+                         the row's own codeword, which must poison its bag
+``hot_dup``              a list with a row twice adjacent, a row twice far apart
+                         and a row whose first read fails named twice, then
+                         gathers whose hits and bursts show which rows are pinned
+``hot_ring``             gather with rows held 1,200 and 1,500 cycles, pin,
+                         gather, unpin list with a row not pinned and a bad entry,
+                         gather, unpin all, gather, all in one doorbell
+``hot_4k_fail``          the INT8 row at byte 4048 of a page with SLVERR on its
+                         first burst and its second held 2,000 cycles, a later
+                         row of the same set, gathers of that row, and a second
+                         pin job that takes the freed way
+``hot_inject``           one and two bits into a data codeword, a scale and bias
+                         codeword and a tag entry, the parity bit alone, a bit
+                         beyond the item and the reserved target, each followed by
+                         a gather of the row
+``hot_stale``            pinned rows changed in memory, then gathers with and
+                         without ``flags[6]``, an unpin and a gather again
+``hot_full``             a set filled past its ways, and the data store filled to
+                         two beats short, a row that does not fit, a row that
+                         does and one more that does not
+``hot_reset``            a reset with three reads of a pin job outstanding
+``hot_reset_gather``     a reset once half of the output of gathers with hits is
+                         written
+``hot_stop``             STOP with a gather in flight and a pin job rung behind it
+=======================  ==========================================================
+
+Random cases
+------------
+
+Six seeds in ten of ``make test-top`` and ``make regress`` get pin and unpin
+jobs between their gather jobs, unless the seed checks STOP, fills the
+completion queue or flips scratchpad bits. The positions and kinds come
+from the seed alone. About a third of the gathers get a pin job ahead of
+them, and after the first pin job an unpin list or an unpin all comes now
+and then. A pin list holds 1 to 24 rows of the gathers up to the next
+unpin all, most of them rows that a bag looks up, sometimes a repeated
+entry and sometimes rows of one set that can overflow it. One pin job in
+seven carries a list beat error, a row read error or a bad entry. Seven
+gathers in ten set ``flags[6]``. On seeds 1 to 30 of all three builds, with
+and without scenarios, the generator wrote 381 pin and unpin jobs whose
+entries were pinned 3,259 times, duplicates 610 times, ``DESC_INVALID`` 32
+times, ``RD_ERR`` 44 times and ``HOT_FULL`` 71 times.
+
+Cover points
+------------
+
+The points sit in ``tb_top``. The outcome points are marked once the
+testbench has judged the outcome against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Cover point
+     - Event
+     - Cases that reach it
+   * - ``c_hot_hit_<format>``, ``c_hot_miss_<format>``
+     - a looked-up request of the format hits or misses, for all seven
+       formats
+     - ``hot_pin_mixed``
+   * - ``c_hot_side_ue``
+     - a hit leaves the cache poisoned by a scale and bias double error
+     - ``hot_inject``
+   * - ``c_hot_pin_clean``, ``c_hot_pin_invalid``, ``c_hot_pin_rejected``,
+       ``c_hot_pin_full``, ``c_hot_pin_rd_err``
+     - a pin job with every entry pinned or duplicate, a bad entry, a
+       rejected job, ``HOT_FULL`` and ``RD_ERR``
+     - ``hot_pin_mixed``, ``hot_full``, ``hot_dup``, ``hot_4k_fail``, and
+       the random cases for a rejected job
+   * - ``c_hot_unpin``, ``c_hot_unpin_all``
+     - an unpin-list and an unpin-all job
+     - ``hot_ring``, ``hot_stale``, ``hot_full``
+   * - ``c_hot_flip_<target>_one``, ``c_hot_flip_<target>_two``
+     - a flip of one or two bits applied to a data codeword, a scale and
+       bias codeword and a tag entry
+     - ``hot_inject``, ``hot_neighbour_ue``
+   * - ``c_hot_corrected``, ``c_hot_uncorrected``, ``c_hot_tag_parity``
+     - a case ends with a non-zero count
+     - ``hot_inject``
+
+No directed case rejects a pin job, so ``c_hot_pin_rejected`` depends on
+the random cases and the model test.
+
+Model test
+----------
+
+``make test-model`` checks the set fold against the bit-by-bit form, the
+tag layout and its parity, the way a pin takes after an unpin, duplicates
+adjacent and far apart, a failed first copy, the failed way rule within a
+job and after it, a full set, a full data store on the small build, unpin
+lists with near misses in format and D, unpin all with a bad list address,
+the rejected pin jobs and kind 4, bad entries and a list beat error, the
+row bursts of a gather with hits, misses, a poisoned request and a 4 KB
+split against a form written from the Rows section, the copy taken at pin
+time, and each flip target with its counts.
+
+onnxruntime cross-check
+-----------------------
+
+The cross-check reads rows from memory and knows nothing of the cache. It
+leaves out pin and unpin jobs, and gather jobs whose hits read a copy that
+memory no longer holds, which only a case with patches can give. Every other
+gather job with hits is checked as usual, which checks the hit's copy
+against the memory it was taken from. The model test runs one such job and
+leaves out the one after a patch.
+
 Measured coverage
 =================
 

@@ -1258,9 +1258,12 @@ def add_hot_jobs(case, seed, slots):
                                 "row": {"same_set_as": dict(ref), "skip": skip, "fallback": ref["row"]}})
         job = {"kind": "pin", "tag": tag, "entries": entries}
         if rng.random() < HOT_FAULT_RATE:
-            fault = str(rng.choice(["list", "row", "format", "dim", "align"]))
+            fault = str(rng.choice(["list", "row", "format", "dim", "align", "reject"]))
             position = int(rng.integers(0, len(entries)))
-            if fault == "list":
+            if fault == "reject":
+                job["desc"] = pick(rng, [{"batch": 0}, {"table_addr": 0x40 * int(rng.integers(0, 1 << 20)) + 16},
+                                         {"table_addr": 1 << 48}])
+            elif fault == "list":
                 job["list_errors"] = [{"entry": position, "resp": str(rng.choice(["slverr", "decerr"]))}]
             elif fault == "row":
                 job["row_errors"] = [{"entry": position, "resp": str(rng.choice(["slverr", "decerr"]))}]

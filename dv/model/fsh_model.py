@@ -776,7 +776,7 @@ class JobResult:
 
     @property
     def kind(self):
-        return KIND_GATHER if self.desc is None or self.rejected else self.desc.kind
+        return KIND_GATHER if self.desc is None or self.desc.kind > KIND_UNPIN_ALL else self.desc.kind
 
     @property
     def features(self):
