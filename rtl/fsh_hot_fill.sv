@@ -276,6 +276,10 @@ module fsh_hot_fill
   logic        [            HOT_WAYS-1:0]      unpin_match_q;
 
   // Entry outcome
+  logic                                        tag_wr_en_q;
+  logic        [               SET_W-1:0]      tag_wr_set_q;
+  logic        [               WAY_W-1:0]      tag_wr_way_q;
+  hot_tag_t                                    tag_wr_tag_q;
   logic                                        act_want_alloc;
   logic                                        act_stall;
   logic                                        act_done;
@@ -581,7 +585,7 @@ module fsh_hot_fill
           end
         end
         ENT_READ: begin
-          if (!side_wr_en_q) begin
+          if (!side_wr_en_q && !tag_wr_en_q) begin
             ent_state_q <= ENT_COMPARE;
           end
         end
@@ -604,9 +608,11 @@ module fsh_hot_fill
     end
   end
 
-  // Read the set. The tag store takes no read in a cycle with a side write, so
-  // a read waits out the side write of a returning trailer beat.
-  assign tag_rd_en = (ent_state_q == ENT_READ) & ~side_wr_en_q & (ent_q.err == ERR_NONE);
+  // Read the set. The tag store takes no read in a cycle with a tag or side
+  // write, so a read waits out the previous entry's tag write and the side
+  // write of a returning trailer beat.
+  assign tag_rd_en = (ent_state_q == ENT_READ) & ~side_wr_en_q & ~tag_wr_en_q &
+      (ent_q.err == ERR_NONE);
   assign tag_rd_set = ent_set_q;
 
   // Size the row while the set is read
@@ -686,25 +692,42 @@ module fsh_hot_fill
     end
   end
 
-  assign act_bit           = $clog2(CQ_ERR_KINDS)'(act_code - CQ_ERR_W'(1));
+  assign act_bit = $clog2(CQ_ERR_KINDS)'(act_code - CQ_ERR_W'(1));
 
-  // Write the tag and claim the way
-  assign tag_wr_en         = act_alloc;
-  assign tag_wr_set        = ent_set_q;
-  assign tag_wr_way        = way_free_q;
-  assign tag_wr_tag.addr   = ent_q.addr;
-  assign tag_wr_tag.fmt    = ent_q.fmt;
-  assign tag_wr_tag.dim    = ent_q.dim;
-  assign tag_wr_tag.beat   = fill_q[HOT_BEAT_W-1:0];
-  assign tag_wr_tag.parity = 1'b0;
-  assign alloc_en          = act_alloc;
-  assign alloc_set         = ent_set_q;
-  assign alloc_way         = way_free_q;
+  // Write the tag and claim the way from registers, because the tag RAM takes
+  // its pins at the falling edge behind the parity tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wr_en_q <= 1'b0;
+    end else begin
+      tag_wr_en_q <= act_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (act_alloc) begin
+      tag_wr_set_q        <= ent_set_q;
+      tag_wr_way_q        <= way_free_q;
+      tag_wr_tag_q.addr   <= ent_q.addr;
+      tag_wr_tag_q.fmt    <= ent_q.fmt;
+      tag_wr_tag_q.dim    <= ent_q.dim;
+      tag_wr_tag_q.beat   <= fill_q[HOT_BEAT_W-1:0];
+      tag_wr_tag_q.parity <= 1'b0;
+    end
+  end
+
+  assign tag_wr_en  = tag_wr_en_q;
+  assign tag_wr_set = tag_wr_set_q;
+  assign tag_wr_way = tag_wr_way_q;
+  assign tag_wr_tag = tag_wr_tag_q;
+  assign alloc_en   = tag_wr_en_q;
+  assign alloc_set  = tag_wr_set_q;
+  assign alloc_way  = tag_wr_way_q;
 
   // Clear matching ways of an unpin entry
-  assign unpin_en          = act_done & (kind_q == HOT_JOB_UNPIN) & (ent_q.err == ERR_NONE);
-  assign unpin_set         = ent_set_q;
-  assign unpin_ways        = unpin_match_q;
+  assign unpin_en   = act_done & (kind_q == HOT_JOB_UNPIN) & (ent_q.err == ERR_NONE);
+  assign unpin_set  = ent_set_q;
+  assign unpin_ways = unpin_match_q;
 
   // Advance the fill pointer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -870,7 +893,7 @@ module fsh_hot_fill
   assign job_idle = active_q & ~end_q & ~clear_q & (position_q == count_q) &
       (ent_state_q == ENT_IDLE) & (list_left_q == '0) & ~row_valid_q & ~creq_valid_q &
       (tag_busy_q == '0) & (&slot_idle) & ~beat_valid_q & ~data_wr_en_q & ~done_en_q &
-      ~side_wr_en_q;
+      ~side_wr_en_q & ~tag_wr_en_q;
 
   assign end_valid = end_q;
   assign free_failed = end_q & (kind_q == HOT_JOB_PIN);
