@@ -5,40 +5,40 @@ module fsh_rob_chk
 #(
     parameter int NUM_RD_PORTS = DEFAULT_NUM_RD_PORTS
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic       [NUM_RD_PORTS-1:0]                  m_axi_rd_rvalid,
-    input logic       [NUM_RD_PORTS-1:0]                  m_axi_rd_rready,
-    input logic       [NUM_RD_PORTS-1:0][   AXI_ID_W-1:0] m_axi_rd_rid,
-    input logic       [NUM_RD_PORTS-1:0]                  m_axi_rd_rlast,
-    input logic                                           rob_ctl_resp_valid,
-    input logic                                           rob_idx_bag_ready,
-    input logic                                           rob_deq_valid,
-    input rel_t                                           rob_deq_piece,
-    input logic                                           pool_pipe_en,
-    input logic                                           rob_issue_free_valid,
-    input logic       [NUM_RD_PORTS-1:0]                  issue_rob_burst_valid,
-    input rob_burst_t [NUM_RD_PORTS-1:0]                  issue_rob_burst,
-    input logic       [NUM_RD_PORTS-1:0]                  rob_issue_id_free_valid,
-    input logic       [NUM_RD_PORTS-1:0]                  beat_valid,
-    input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] beat_entry,
-    input logic                                           idx_rob_bag_valid,
-    input bag_t                                           idx_rob_bag,
-    input logic                                           issue_rob_alloc_valid,
-    input rob_alloc_t                                     issue_rob_alloc,
-    input logic       [NUM_RD_PORTS-1:0]                  done_valid_q,
-    input logic       [NUM_RD_PORTS-1:0][ROB_ENTRY_W-1:0] done_entry_q,
-    input logic       [NUM_RD_PORTS-1:0]                  done_err_q,
-    input logic                                           sel_valid,
-    input rob_rd_t                                        sel_rd,
-    input logic                                           rob_cmd_stray,
-    input logic                                           rob_issue_free_data,
-    input logic       [NUM_RD_PORTS-1:0][  ROB_BANKS-1:0] bank_rd_en,
-    input logic       [   HOT_BANKS-1:0]                  rob_hot_rd_en,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic       [NUM_RD_PORTS-1:0]                    m_axi_rd_rvalid,
+    input logic       [NUM_RD_PORTS-1:0]                    m_axi_rd_rready,
+    input logic       [NUM_RD_PORTS-1:0][     AXI_ID_W-1:0] m_axi_rd_rid,
+    input logic       [NUM_RD_PORTS-1:0]                    m_axi_rd_rlast,
+    input logic                                             rob_ctl_resp_valid,
+    input logic                                             rob_idx_bag_ready,
+    input logic                                             rob_deq_valid,
+    input rel_t                                             rob_deq_piece,
+    input logic                                             pool_pipe_en,
+    input logic                                             rob_issue_free_valid,
+    input logic       [NUM_RD_PORTS-1:0]                    issue_rob_burst_valid,
+    input rob_burst_t [NUM_RD_PORTS-1:0]                    issue_rob_burst,
+    input logic       [NUM_RD_PORTS-1:0]                    rob_issue_id_free_valid,
+    input logic       [NUM_RD_PORTS-1:0]                    beat_valid,
+    input logic       [NUM_RD_PORTS-1:0][  ROB_ENTRY_W-1:0] beat_entry,
+    input logic                                             idx_rob_bag_valid,
+    input bag_t                                             idx_rob_bag,
+    input logic                                             issue_rob_alloc_valid,
+    input rob_alloc_t                                       issue_rob_alloc,
+    input logic       [NUM_RD_PORTS-1:0]                    done_valid_q,
+    input logic       [NUM_RD_PORTS-1:0][  ROB_ENTRY_W-1:0] done_entry_q,
+    input logic       [NUM_RD_PORTS-1:0]                    done_err_q,
+    input logic                                             sel_valid,
+    input rob_rd_t                                          sel_rd,
+    input logic                                             rob_cmd_stray,
+    input logic                                             rob_issue_free_data,
+    input logic       [NUM_RD_PORTS-1:0][    ROB_BANKS-1:0] bank_rd_en,
+    input logic       [   HOT_BANKS-1:0]                    rob_hot_rd_en,
     input logic       [   HOT_BANKS-1:0][HOT_CODEWORDS-1:0] rob_hot_rd_check,
-    input logic                                           s1_valid_q,
-    input logic                                           s1_hot_q,
-    input logic       [   HOT_BANKS-1:0]                  s1_hot_read_q
+    input logic                                             s1_valid_q,
+    input logic                                             s1_hot_q,
+    input logic       [   HOT_BANKS-1:0]                    s1_hot_read_q
 );
 
   localparam int GAP_W = $clog2(FP_ADD_STAGES + 1);
@@ -206,8 +206,9 @@ module fsh_rob_chk
   else $error("fsh_rob_chk: cache and line-store reads in one cycle");
 
   a_hot_rd_capture :
-  assert property ((rob_hot_rd_en != '0) |=> s1_valid_q && s1_hot_q &&
-      (s1_hot_read_q == $past(rob_hot_rd_en)))
+  assert property ((rob_hot_rd_en != '0) |=> s1_valid_q && s1_hot_q && (s1_hot_read_q == $past(
+      rob_hot_rd_en
+  )))
   else $error("fsh_rob_chk: cache read not followed by its piece in the first release stage");
 
   for (genvar b = 0; b < HOT_BANKS; b++) begin : g_hot_bank

@@ -498,8 +498,9 @@ module tb_rob;
       rw.hit = 1'b0;
       rw.hot_beat = 0;
 
-      // Hits go to four pinned rows of each format and D, one at every granule offset
-      if ((feature != 0) && !rw.poison && ($urandom_range(0, 99) < hot_pct)) begin
+      // Hits go to four pinned rows of each format and D, one at every granule
+      // offset. Draw no number without hits, to keep the other phases' streams.
+      if ((hot_pct > 0) && (feature != 0) && !rw.poison && ($urandom_range(0, 99) < hot_pct)) begin
         longint unsigned hot_addr;
         int beat;
         hot_addr = 64'h90_0000_0000 + longint'(fmt) * 64'h100_0000 + longint'(d) * 64'h1000 +
