@@ -12,7 +12,7 @@ module tb_hot;
   localparam int TAG_W = 62;
   localparam int CODEWORD_W = 72;
   localparam int MAX_ERRORS = 30;
-  localparam longint TIMEOUT_CYCLES = 1_500_000;
+  localparam longint TIMEOUT_CYCLES = 400_000;
   localparam int RANDOM_ROUNDS = 60;
   localparam int HOLD_CYCLES = 400;
   localparam longint LIST_REGION = 64'h0000_0070_0000_0000;
@@ -1272,6 +1272,36 @@ module tb_hot;
     read_all_rows(1);
     check_counters("after failed way");
     run_job(HOT_JOB_UNPIN_ALL, rows);
+
+    // Put the list across a 4 KB boundary and hold its second burst back, so the
+    // failed row has returned long before the entries after it are taken. Its
+    // way must still be taken then.
+    begin
+      u64_t list_addr;
+      row_s first;
+      first = random_row();
+      first.addr = first.addr / 64 * 64;
+      first.fmt = 2;
+      first.dim = 16;
+      rows.delete();
+      rows.push_back(first);
+      for (int i = 1; i < 4; i++) rows.push_back(random_row());
+      rows.push_back(first);
+      for (int i = 1; i < HOT_WAYS; i++) rows.push_back(random_row(set_of(first.addr)));
+      rows.push_back(random_row(set_of(first.addr)));
+      list_addr = new_list_addr(rows.size());
+      list_addr = (list_addr + 4095) / 4096 * 4096 + 4096 - 64;
+      next_list = list_addr + 4096;
+      mem_err[first.addr>>6] = 1;
+      mem_hold[(list_addr>>6)+1] = HOLD_CYCLES;
+      run_job(HOT_JOB_PIN, rows, list_addr);
+      mem_err.delete(first.addr >> 6);
+      mem_hold.delete((list_addr >> 6) + 1);
+      queue_lookups(rows);
+      run_lookups();
+      check_counters("after failed way with a late list beat");
+      run_job(HOT_JOB_UNPIN_ALL, rows);
+    end
   endtask
 
   // A full set and a full data store
