@@ -293,6 +293,10 @@ module fsh_hot_fill
   logic        [           ROW_SLOTS-1:0]      slot_failed_q;
   logic        [           ROW_SLOTS-1:0]      slot_pad_q;
   logic        [           ROW_SLOTS-1:0]      slot_idle;
+  logic        [           ROW_SLOTS-1:0]      slot_done_q;
+  logic        [           ROW_SLOTS-1:0]      slot_report;
+  logic                                        report_any;
+  logic        [              SLOT_W-1:0]      report_slot;
   logic        [              SLOT_W-1:0]      slot_free;
   logic                                        slot_free_any;
   logic        [              FILL_W-1:0]      fill_q;
@@ -664,7 +668,7 @@ module fsh_hot_fill
   // row issuer.
   always_comb begin
     for (int s = 0; s < ROW_SLOTS; s++) begin
-      slot_idle[s] = (slot_reads_q[s] == '0) && !slot_pad_q[s];
+      slot_idle[s] = (slot_reads_q[s] == '0) && !slot_pad_q[s] && !slot_done_q[s];
     end
     slot_free = '0;
     for (int s = ROW_SLOTS - 1; s >= 0; s--) begin
@@ -779,13 +783,20 @@ module fsh_hot_fill
       slot_reads_q  <= '0;
       slot_failed_q <= '0;
       slot_pad_q    <= '0;
+      slot_done_q   <= '0;
     end else begin
       for (int s = 0; s < ROW_SLOTS; s++) begin
         if (act_alloc && (slot_free == SLOT_W'(s))) begin
           slot_reads_q[s]  <= geo_reads_q;
           slot_failed_q[s] <= 1'b0;
           slot_pad_q[s]    <= geo_beats_q[0];
+          slot_done_q[s]   <= 1'b0;
         end else begin
+          if (beat_row_last && (beat_slot_q == SLOT_W'(s))) begin
+            slot_done_q[s] <= 1'b1;
+          end else if (report_any && (report_slot == SLOT_W'(s))) begin
+            slot_done_q[s] <= 1'b0;
+          end
           if (beat_valid_q && beat_row_q && (beat_slot_q == SLOT_W'(s))) begin
             slot_failed_q[s] <= slot_failed_q[s] | beat_err_q;
             if (beat_last_q) begin
@@ -815,23 +826,36 @@ module fsh_hot_fill
     end
   end
 
-  // Report the row once its last read has returned
+  // Report a row once its last read has returned and its pad beat is
+  // written, so that no beat of a valid entry is written afterwards
+  always_comb begin
+    slot_report = slot_done_q & ~slot_pad_q;
+    report_slot = '0;
+    for (int s = ROW_SLOTS - 1; s >= 0; s--) begin
+      if (slot_report[s]) begin
+        report_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign report_any = |slot_report;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_en_q    <= 1'b0;
       side_wr_en_q <= 1'b0;
     end else begin
-      done_en_q    <= beat_row_last;
+      done_en_q    <= report_any;
       side_wr_en_q <= beat_trailer;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_row_last) begin
-      done_ok_q       <= ~(slot_failed_q[beat_slot_q] | beat_err_q);
-      done_set_q      <= slot_q[beat_slot_q].set;
-      done_way_q      <= slot_q[beat_slot_q].way;
-      done_position_q <= slot_q[beat_slot_q].position;
+    if (report_any) begin
+      done_ok_q       <= ~slot_failed_q[report_slot];
+      done_set_q      <= slot_q[report_slot].set;
+      done_way_q      <= slot_q[report_slot].way;
+      done_position_q <= slot_q[report_slot].position;
     end
     if (beat_trailer) begin
       side_wr_set_q  <= slot_q[beat_slot_q].set;
