@@ -12,10 +12,22 @@ VLT_JOBS  ?= 2
 # Compile the run-once code (constructors, initial blocks, coverage point
 # tables) without optimization. At -Os or -O1 it takes most of the compile
 # time of a large testbench, and over half an hour for an instrumented tb_top.
-VLT_FLAGS := --binary --timing --assert -j $(VLT_JOBS) -O2 -MAKEFLAGS "OPT_SLOW=-O0" \
+# Keep every module out of line, so that the 64 dequantizer lanes, the pooling
+# lanes and the array's PEs share one copy of their C++ each. Inlined, the
+# dequantizer and pooling testbenches took about eight times the compile time.
+VLT_FLAGS := --binary --timing --assert -j $(VLT_JOBS) -O2 -MAKEFLAGS "OPT_SLOW=-O0" -fno-inline \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL
-VLT_RUN   := +verilator+rand+reset+2
+
+# STOP_ON_ERROR=1 ends a unit test run at its first failing check, as the mutant runs need
+STOP_ON_ERROR ?= 0
+VLT_RUN   := +verilator+rand+reset+2 $(if $(filter 1,$(STOP_ON_ERROR)),+stop_on_error)
+
+# CI runs the ci share of the sized tests, and TEST_SIZE=full (make test-full) their full size
+TEST_SIZE ?= ci
+ifeq ($(filter ci full,$(TEST_SIZE)),)
+$(error TEST_SIZE must be ci or full, not $(TEST_SIZE))
+endif
 
 TESTS :=
 
@@ -65,6 +77,11 @@ test:
 	done; \
 	if [ -n "$$failed" ]; then echo "test: FAILED:$$failed"; exit 1; fi; \
 	echo "test: all test groups passed"
+
+# Every test group with the sized tests at their full size, outside CI
+.PHONY: test-full
+test-full:
+	@$(MAKE) --no-print-directory test TEST_SIZE=full
 
 # Tested builds: the default, the small build and the mid build between them
 BUILD_default :=

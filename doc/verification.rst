@@ -470,9 +470,9 @@ specification. FP8 codes are widened by ml_dtypes (``float8_e4m3fn``,
 Before it writes any vectors, the generator decodes each of the 256 codes of
 both FP8 encodings from its sign, exponent and mantissa fields with exact
 rationals, and it stops when ml_dtypes gives another FP32 encoding for any
-of them. It also rounds a sample of about 47,000 finite quantized lanes with
-exact rationals and stops when NumPy differs, and it stops when the host
-flushes subnormals.
+of them. It also rounds a sample of the finite quantized lanes (about 47,000
+at full size and 4,900 in the ci share) with exact rationals and stops when
+NumPy differs, and it stops when the host flushes subnormals.
 
 The test builds the testbench once and runs it on two vector files, first
 the FP8 codes and then the main vectors.
@@ -505,15 +505,20 @@ pieces and every granule of both encodings.
 Main vectors
 ~~~~~~~~~~~~
 
+The main vectors come in two sizes, which differ only in the number of
+INT8 rows at D = 256 and INT4 rows. CI runs the ci share, and ``make
+test-full`` (or ``make test-deq TEST_SIZE=full``) runs the full size.
+
 ==================  ==========================================================
 Rows                Contents
 ==================  ==========================================================
-INT8, D = 256       200,000 rows, each a permutation of the 256 codes with its
-                    own scale and bias. Half are rotations of one permutation,
-                    which put every code on every lane, the rest are shuffled.
+INT8, D = 256       200,000 rows at full size and 20,000 in the ci share, each
+                    a permutation of the 256 codes with its own scale and
+                    bias. Half are rotations of one permutation, which put
+                    every code on every lane, the rest are shuffled.
 INT8, random D      2,000 rows of random codes, so last chunks are partial
-INT4, random D      20,000 rows of the 16 codes in turn, rotated by one code
-                    from row to row
+INT4, random D      20,000 rows at full size and 2,000 in the ci share, of the
+                    16 codes in turn, rotated by one code from row to row
 FP16, BF16          every code once at D = 256, and random rows with special
                     codes at random D
 FP32, random D      2,000 rows of special, subnormal and random values
@@ -552,7 +557,8 @@ followed by a poisoned or empty copy. The testbench checks the following:
   was taken, and valid low when no piece is due
 * the output held in every stalled cycle
 * valid low at once when ``rst_n`` is asserted in mid-run with pieces in the
-  pipeline (the lost pieces are sent again)
+  pipeline (the lost pieces are sent again), after 50,000 rows at full size
+  and 5,000 in the ci share (``+reset_row``)
 
 The main run fails unless every INT8 and INT4 code has been checked on every
 lane, every FP16 and BF16 code on some lane, rows of all seven formats were

@@ -99,9 +99,11 @@ PY
   # A wall-clock time-out is no kill, so it is reported as a row that could not run.
   # The limit covers a tb_top build on a loaded two-core machine, because the
   # testbench's own cycle watchdog ends a hung simulation long before it.
+  # A row is killed at its first failing check, so the unit testbenches stop there
+  # (STOP_ON_ERROR=1) and the group's later builds and runs are skipped.
   local start=$SECONDS
   timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" --no-print-directory "$test" BUILD=build \
-    PYTHON="${PYTHON:-python3}" > "$copy/run.log" 2>&1
+    PYTHON="${PYTHON:-python3}" STOP_ON_ERROR=1 > "$copy/run.log" 2>&1
   local rc=$? took=$((SECONDS - start))
 
   # A testbench that does not compile is no kill either

@@ -17,6 +17,7 @@ package tb_cmd_pkg;
   function automatic void fail(string msg);
     errors++;
     $display("ERROR %0t: %s", $time, msg);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL cmd: stopped at the first error");
     if (errors >= 30) begin
       $display("FAIL cmd: too many errors");
       $fatal(1);

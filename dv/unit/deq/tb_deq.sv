@@ -109,6 +109,7 @@ module tb_deq
     function void error(string message);
       errors++;
       if (errors <= SHOWN_ERRORS) $display("ERROR deq cycle %0d: %s", cycle, message);
+      if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL deq: stopped at the first error");
     endfunction
 
     static function int row_size(int fmt, int dim);
@@ -581,6 +582,7 @@ module tb_deq
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "FAIL deq: no +vectors= file given");
     fp8_codes = $test$plusargs("fp8_codes");
     reset_row = fp8_codes ? CODES_RESET_ROW : RESET_ROW;
+    void'($value$plusargs("reset_row=%d", reset_row));
     bench = new(path, fp8_codes);
 
     rst_n = 1'b0;

@@ -157,6 +157,7 @@ module tb_flat_env
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR flat %s: %s", NAME, msg);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL flat: stopped at the first error");
   endfunction
 
   function automatic string next_word(int fd);

@@ -121,6 +121,7 @@ module tb_ia;
   function automatic void error(string message);
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR ia cycle %0d: %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL ia: stopped at the first error");
   endfunction
 
   function automatic int pair_index(int f, int i, int j);

@@ -149,6 +149,7 @@ module tb_idx;
   function automatic void error(string message);
     errors++;
     if (errors <= 20) $display("ERROR idx cycle %0d: %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL idx: stopped at the first error");
   endfunction
 
   // Field lists for mismatch reports

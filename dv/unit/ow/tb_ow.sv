@@ -193,6 +193,7 @@ module tb_ow;
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR ow: %s", msg);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL ow: stopped at the first error");
   endfunction
 
   function automatic logic [31:0] mix(logic [31:0] value);

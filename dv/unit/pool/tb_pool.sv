@@ -166,6 +166,7 @@ module tb_pool
   function automatic void error(string message);
     errors++;
     if (errors <= 20) $display("ERROR pool cycle %0d: %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL pool: stopped at the first error");
   endfunction
 
   function automatic string bag_name(int b);

@@ -27,6 +27,7 @@ module tb_rob;
   task automatic fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR %0d, phase %s: %s", cycle, phase_now, msg);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL rob: stopped at the first error");
   endtask
 
   // Design under test

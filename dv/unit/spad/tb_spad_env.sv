@@ -173,6 +173,7 @@ module tb_spad_env
   function automatic void error(string message);
     errors++;
     if (errors <= 20) $display("ERROR spad %s cycle %0d: %s", NAME, cycle, message);
+    if ($test$plusargs("stop_on_error")) $fatal(1, "FAIL spad: stopped at the first error");
   endfunction
 
   function automatic int pick(int bound);

@@ -274,7 +274,19 @@ It runs these in three parallel chains sized from `nproc`, compiles every
 Verilator build through ccache, and ends with each stage's wall and CPU
 time. The test stage runs every test group with coverage
 (`make coverage-clean test COVERAGE=1`), and the coverage stage reports on
-those runs (`make coverage-report`), so the tests run once. A clean run of
+those runs (`make coverage-report`), so the tests run once.
+
+CI runs the ci share of the sized tests (`TEST_SIZE=ci`, the default).
+Only the dequantizer test is sized. Its ci share has 20,000 INT8 rows of
+D = 256, each with its own (scale, bias) pair, and 2,000 INT4 rows, against
+200,000 and 20,000 at full size, and it still puts every code on every lane
+and reaches every format and cover point. Every other test group runs the
+same seeds and cases in CI as at full size. `make test-full` runs every
+test group at full size and is not part of CI. Every Verilator build keeps
+its modules out of line (`-fno-inline`), which cuts the compile time of the
+testbenches with the 64 dequantizer lanes to a fraction. A mutant run stops
+at its first failing check (`STOP_ON_ERROR=1`), so the rest of its test
+group is skipped. A clean run of
 `.ci/run` pinned to two cores with an empty HOME took 4,031 s (67 minutes),
 with 7,962 s of CPU time in the stages. The test stage took 3,932 s, formal
 2,975 s and mutants 4,018 s of wall time, side by side. That run was on earlier sources,
@@ -286,11 +298,12 @@ script's own estimate for two cores is at least 45 minutes.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds. Waivers and their reasons are in `rtl/lint.vlt` or inline. |
-| `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
+| `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in, at the ci share of the sized tests. A group listed in `KNOWN_FAIL` in the Makefile still runs, and its failure is reported but not counted. |
+| `make test-full` | `make test` with the sized tests at their full size (`TEST_SIZE=full`). Outside CI. |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Every tb_top build is instrumented (`COV_TOP_BUILDS`), and the top level on the macro models runs plain. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, and the release order at F = 2). The formal section of the test plan gives the harnesses, sizes and tasks. |
-| `make mutants` | The 33 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units and 3 from the lines changed for FP8 tables), each applied to a copy and run against the test the table names. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
+| `make mutants` | The 33 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units and 3 from the lines changed for FP8 tables), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs and every miss with its job and seed. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
@@ -305,7 +318,7 @@ script's own estimate for two cores is at least 45 minutes.
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 180 to 220 cycles of latency, out-of-order return, 10% AR stalls (target 0.90) |
-| `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 200,000 (scale, bias) pairs, every INT4 code on every lane, every FP16 and BF16 code, every FP8 E4M3 and E5M2 code on every lane at every 16-byte alignment against ml-dtypes, FP32 special values, random enable stalls and a reset in mid-run |
+| `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 20,000 (scale, bias) pairs in CI and 200,000 at full size, every INT4 code on every lane, every FP16 and BF16 code, every FP8 E4M3 and E5M2 code on every lane at every 16-byte alignment against ml-dtypes, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
 | `test-spad` | scratchpad banks, reads, start gate, counters, ECC injection and counters, random initial contents, on three array sizes and the 32-lane layout build |
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
