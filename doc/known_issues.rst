@@ -318,6 +318,53 @@ Performance and design weaknesses
        specification therefore requires the AXI subsystem to be reset with
        the engine.
 
+Pinned hot-row cache
+====================
+
+The cache is built, wired in every build and tested in CI. Its closure has
+not been done yet, so the items below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Gather with hits is not measured
+     - The architecture's target (small build, BF16 rows at D = 64, 75% of
+       lookups to pinned rows, at least 90% of 128 bytes a cycle into
+       pooling) has no measurement run yet, and neither has the peak
+       row-table occupancy it asks for.
+   * - Bit-exact share not measured again with pin jobs
+     - ``make regress`` draws pin and unpin jobs but has not been run over a
+       seed range on the sources with the cache. CI runs its seeds of
+       ``test-top`` and every directed case bit for bit.
+   * - ``fsh_hot`` not synthesized or laid out, changed units not redone
+     - No ``make synth`` or layout run has been made of ``fsh_hot``. The
+       cache changed the RTL of ``fsh_cmd``, ``fsh_issue``, ``fsh_idx_row``,
+       ``fsh_idx``, ``fsh_rob`` and ``fsh_rob_win`` and the package types
+       they share, so their synthesis rows, the linked top and the layout
+       runs ``cmd``, ``issue``, ``idx_row`` and ``rob_win`` were made on
+       sources before the cache. The stage timing of the cache is by
+       reasoning only.
+   * - Cache read path decodes in the release cycle
+     - The eight SECDED decoders of each data-store bank sit between the
+       bank's read data and the reorder buffer's release register, in the
+       same cycle as the rotation, where a port's line store has no decoder.
+       Its slack is not known until ``fsh_hot`` and ``fsh_rob`` are
+       synthesized together.
+   * - No formal proof of the tag store
+     - The properties (a hit only on a valid entry with equal address,
+       format and D, at most one matching way, no write to a valid entry's
+       beats) are concurrent assertions in the cache's checker and run in
+       every simulation, but no SymbiYosys proof exists yet.
+   * - No mutant rows from the cache's lines
+     - The table has no rows drawn from ``fsh_hot`` or from the lines the
+       cache changed.
+   * - ``fsh_hot_fill`` is longer than the house limit
+     - The fill engine is one module of about 930 lines, past the split the
+       house style asks for at about 600 lines of logic.
+
 Features not yet built
 ======================
 
@@ -327,8 +374,6 @@ Features not yet built
 
    * - Feature
      - State
-   * - Pinned hot-row cache
-     - Later work of the requirements, not started.
    * - Backward scatter-add of gradients with deduplication
      - Later work of the requirements, not started.
    * - Per-feature dimensions with projection

@@ -2,7 +2,8 @@
 Feshie-EMB microarchitecture
 ==============================
 
-The engine is ten units in one pipeline. Each unit hands the next a token
+The engine is eleven units in one pipeline, the pinned hot-row cache
+between the index fetch and the issuer included. Each unit hands the next a token
 that carries everything the next unit needs (format, D, bag length, sample,
 feature, job slot, flags), so no unit reads the configuration of another and
 up to four jobs can be in flight without context tables. The token types are

@@ -26,23 +26,27 @@ block through `sw/fsh_regs.h`.
 
 ## Status
 
-All ten units are built and wired in `fsh_top`. Jobs run end to end on three
-tested builds, and every output byte and completion entry is compared with
+All ten units of release 1.0 and the pinned hot-row cache (`fsh_hot`) are
+built and wired in `fsh_top`. Jobs run end to end on three tested builds, and every output byte and completion entry is compared with
 the reference model bit for bit:
 
 | Build | Parameters | Role |
 |---|---|---|
-| default | 2 read ports, 64 IDs a port, 16 by 16 array, D_MAX 256, F_MAX 64 | shipped |
-| small | 1 read port, 64 IDs a port, 8 by 8 array, D_MAX 64, F_MAX 16 | shipped |
-| mid | 2 read ports, 16 IDs a port, 8 by 8 array, D_MAX 128, F_MAX 40 | tested only |
+| default | 2 read ports, 64 IDs a port, 16 by 16 array, D_MAX 256, F_MAX 64, cache of 256 sets, 4 ways, 1,024 beats | shipped |
+| small | 1 read port, 64 IDs a port, 8 by 8 array, D_MAX 64, F_MAX 16, cache of 128 sets, 4 ways, 512 beats | shipped |
+| mid | 2 read ports, 16 IDs a port, 8 by 8 array, D_MAX 128, F_MAX 40, cache of 64 sets, 2 ways, 256 beats | tested only |
 
 The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 (`fakeram7_256x32` and `fakeregfile_128x64`) when `FSH_ASAP7_MACROS` is
 defined, which synthesis and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-Release 1.0 has every feature in the table below except the FP8 tables,
-which were built after it as the first of the later features. It meets the
+Release 1.0 has every feature in the table below except the FP8 tables and
+the pinned hot-row cache, which were built after it as the first two of the
+later features. The cache is built and tested but not yet closed: its gather
+target, synthesis, layout, formal proof and mutant rows are open items of
+the known issues, and the figures below were measured before it unless a
+row says otherwise. It meets the
 four targets in simulation, and passes lint, the tests, coverage, the formal
 proofs and the mutants. Every unit and the linked top meet setup at
 400 MHz after synthesis, with buffer trees but before placement, and every
@@ -57,6 +61,7 @@ hang.
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
+| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds, with every row burst of every top-level case compared with the model's; not yet closed (see the known issues) |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
@@ -111,7 +116,9 @@ top is linked from the unit netlists.
 
 The command processor, index fetch, reorder buffer and dequantizer were
 synthesized again after the FP8 tables were added, and their rows give
-those runs. The top was linked from the unit netlists of release 1.0 and
+those runs. The pinned hot-row cache is not in this table. It
+changed the command processor, the issuer, the index fetch and the reorder
+buffer, whose rows were synthesized on sources before it. The top was linked from the unit netlists of release 1.0 and
 was not linked again. In the dequantizer the FP8 conversion adds 2,987
 cells, and its worst path runs from the granule select of the reorder
 buffer's piece into the first-stage operand register.
@@ -183,7 +190,10 @@ includes the macros. Slack is the worst over all path groups, including the
 reset recovery and removal checks. The time is the sum of the flow steps'
 elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
-means that the run was laid out on the present RTL of its design. The
+means that the run was laid out on the present RTL of its design, except
+that the pinned hot-row cache changed the RTL of the runs `cmd`, `issue`,
+`idx_row` and `rob_win` after they were laid out, and no run holds the
+cache itself. The
 designs of the runs marked proved unchanged were laid out on earlier sources,
 and `make layout-equiv` proves their RTL unchanged since the commit that
 recorded their figures.
@@ -317,6 +327,7 @@ script's own estimate for two cores is at least 45 minutes.
 | `test-cmd` | registers, ring, descriptor checks, jobs in flight, completion queue full, exact start stamps, stop and idle, reset in mid-traffic |
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
+| `test-hot` | the hot-row cache alone against its own model of the cache state: lookups, pin and unpin jobs, duplicates, full sets and store, list and row read errors, the data-store read port, ECC and parity injection, counters, reset in mid-pin, on three builds |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 180 to 220 cycles of latency, out-of-order return, 10% AR stalls (target 0.90) |
 | `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 20,000 (scale, bias) pairs in CI and 200,000 at full size, every INT4 code on every lane, every FP16 and BF16 code, every FP8 E4M3 and E5M2 code on every lane at every 16-byte alignment against ml-dtypes, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
@@ -325,7 +336,7 @@ script's own estimate for two cores is at least 45 minutes.
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
 | `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
-| `test-top-directed` | the directed cases of the design review table and the interface corner cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
+| `test-top-directed` | the directed cases of the design review table and the interface corner cases, the hot-row cache cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
 | `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails. The gather run also measures FP8 rows, which have no target. |
 
 The reference model (`dv/model/fsh_model.py`) is written from the interface
