@@ -569,12 +569,13 @@ carry no meaning and are not compared.
 The main run also prints how many FP8 codes, code and lane pairs and
 triples its random rows reached, but it does not require them all.
 
-The main vector file takes about 280 MB. Both files are removed after a
-pass, so that they are kept only for a failing run. ``make test-deq`` took
-68 s and 82 s of CPU time on a machine loaded by other jobs. Timed one by
-one, the main vectors took 11 s, the build 26 s (42 s of CPU time on two
-threads), the FP8 code vectors and their run of 5,383 cycles 1 s, and the
-main run of 1.1 million cycles 29 s.
+The main vector file takes about 280 MB at full size and 35 MB in the ci
+share. Both files are removed after a pass, so that they are kept only for a
+failing run. The main run takes 1.1 million cycles at full size and 136,000
+in the ci share. With coverage, ``make test-deq`` took 289 s of CPU time at
+full size before the modules were kept out of line, and 51 s in the ci
+share after. ``make test-deq TEST_SIZE=full`` without coverage took 65 s of
+CPU time, and it passed.
 
 Pooling unit
 ------------
