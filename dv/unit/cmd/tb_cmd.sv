@@ -1560,10 +1560,42 @@ module tb_cmd
         end
       end
       submit(new_job(4));
+
+      // A pin descriptor whose read fails is a gather job rejected with DESC_ERR
+      begin
+        job_c j = new_job(4);
+        make_barrier(j, 1);
+        submit(j, F_DESC_READ);
+        check(j.rejected && !j.barrier && (j.err == ERR_DESC),
+              "model outcome for a failed pin read");
+      end
+      submit(new_job(4));
       doorbell();
       drain("rejected pin and unpin jobs");
     end
     popper_stop();
+
+    // A pin job takes the last free completion entry and holds the next fetch
+    begin
+      int   base = fetched_count;
+      bit   popped;
+      job_c pin = new_job(4);
+      make_barrier(pin, 1);
+      for (int i = 0; i < CQ_DEPTH - 1; i++) submit(new_job(4));
+      submit(pin);
+      submit(new_job(4));
+      doorbell();
+      settle();
+      check(fetched_count - base == CQ_DEPTH, $sformatf(
+            "%0d jobs started with a pin job in the last entry", fetched_count - base));
+      rd_check(REG_CQ_COUNT, CQ_DEPTH, "queue full with the pin job's entry");
+      pop_check(popped);
+      settle();
+      check(fetched_count - base == CQ_DEPTH + 1, "no fetch after a pop behind the pin job");
+      popper_on = 1;
+      drain("pin job in the last entry");
+      popper_stop();
+    end
     set_knobs_fast();
   endtask
 
