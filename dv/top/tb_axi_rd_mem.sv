@@ -32,6 +32,8 @@ module tb_axi_rd_mem
     int unsigned len;
     int unsigned beat;
     longint      due;
+    bit          delayed;
+    int unsigned overtaken;
   } burst_t;
 
   burst_t bursts[$];
@@ -77,6 +79,16 @@ module tb_axi_rd_mem
     if (choices.size() == 0) return -1;
     if (current_ok && $urandom_range(99) >= rd_interleave) return find_burst(current_serial);
     return choices[$urandom_range(choices.size()-1)];
+  endfunction
+
+  // Count the later bursts that pass a delayed one, and log the delayed one when it ends
+  function automatic void finish_burst(int index);
+    foreach (bursts[k]) begin
+      if (bursts[k].delayed && bursts[k].serial < bursts[index].serial) bursts[k].overtaken++;
+    end
+    if (bursts[index].delayed)
+      $display("top: port %0d: delayed burst 0x%012h ID 0x%02h done at cycle %0d after %0d later bursts",
+               PORT, bursts[index].addr, bursts[index].id, tb_cycle, bursts[index].overtaken);
   endfunction
 
   // Free IDs of one kind, row IDs below IDS_PER_PORT or control IDs
@@ -162,6 +174,7 @@ module tb_axi_rd_mem
           beats_returned++;
           bursts[index].beat++;
           if (bursts[index].beat > bursts[index].len) begin
+            finish_burst(index);
             bursts.delete(index);
             current_valid = 1'b0;
           end
@@ -177,12 +190,16 @@ module tb_axi_rd_mem
         burst.id = arid;
         burst.len = arlen;
         burst.beat = 0;
+        burst.delayed = 1'b0;
+        burst.overtaken = 0;
         burst.due = cycle + longint'($urandom_range(rd_lat_max, rd_lat_min));
         for (int k = 0; k <= int'(arlen); k++) begin
           addr_t beat;
           beat = burst.addr + addr_t'(k) * BEAT_BYTES;
-          if (rd_delay.exists(beat) && cycle + longint'(rd_delay[beat]) > burst.due)
+          if (rd_delay.exists(beat) && cycle + longint'(rd_delay[beat]) > burst.due) begin
             burst.due = cycle + longint'(rd_delay[beat]);
+            burst.delayed = 1'b1;
+          end
         end
         bursts.push_back(burst);
       end

@@ -1359,8 +1359,9 @@ module tb_top
     bit [31:0] value;
     value = hot_injects[k].inject;
     waiting_for = $sformatf("the HOT_INJECT write for job %0d", k);
-    $display("top: job %0d: HOT_INJECT 0x%06h, target %0d, %0s bit%s", k, value, value[19:18],
-             hot_injects[k].applied ? "applied by the job" : "left armed", value[17] ? "s" : "");
+    $display("top: job %0d: HOT_INJECT 0x%06h, %0d bit%s at target %0d, %0s", k, value,
+             value[17] ? 2 : 1, value[17] ? "s" : "", value[19:18],
+             hot_injects[k].applied ? "applied by the job" : "left armed by the job");
     reg_write(REG_HOT_INJECT, value);
     reg_expect(REG_HOT_INJECT, value, HOT_INJECT_MASK, "HOT_INJECT once armed");
   endtask
