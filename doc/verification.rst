@@ -927,7 +927,9 @@ Case                     Contents
                          without ``flags[6]``, an unpin and a gather again
 ``hot_full``             a set filled past its ways, and the data store filled to
                          two beats short, a row that does not fit, a row that
-                         does and one more that does not
+                         does and one more that does not, then rejected pin and
+                         unpin jobs, kind 4 and an unpin all with a bad list
+                         address
 ``hot_reset``            a reset with three reads of a pin job outstanding
 ``hot_reset_gather``     a reset once half of the output of gathers with hits is
                          written
@@ -945,11 +947,13 @@ them, and after the first pin job an unpin list or an unpin all comes now
 and then. A pin list holds 1 to 24 rows of the gathers up to the next
 unpin all, most of them rows that a bag looks up, sometimes a repeated
 entry and sometimes rows of one set that can overflow it. One pin job in
-seven carries a list beat error, a row read error or a bad entry. Seven
+seven carries a list beat error, a row read error, a bad entry or a field
+that rejects the job. Seven
 gathers in ten set ``flags[6]``. On seeds 1 to 30 of all three builds, with
-and without scenarios, the generator wrote 381 pin and unpin jobs whose
-entries were pinned 3,259 times, duplicates 610 times, ``DESC_INVALID`` 32
-times, ``RD_ERR`` 44 times and ``HOT_FULL`` 71 times.
+and without scenarios, the generator wrote 381 pin and unpin jobs, some of
+them rejected. Their entries were taken without error 3,008 times, as
+duplicates 580 times, and failed with ``DESC_INVALID`` 28 times, ``RD_ERR``
+36 times and ``HOT_FULL`` 73 times.
 
 Cover points
 ------------
@@ -975,8 +979,7 @@ testbench has judged the outcome against the model.
        ``c_hot_pin_full``, ``c_hot_pin_rd_err``
      - a pin job with every entry pinned or duplicate, a bad entry, a
        rejected job, ``HOT_FULL`` and ``RD_ERR``
-     - ``hot_pin_mixed``, ``hot_full``, ``hot_dup``, ``hot_4k_fail``, and
-       the random cases for a rejected job
+     - ``hot_pin_mixed``, ``hot_full``, ``hot_dup``, ``hot_4k_fail``
    * - ``c_hot_unpin``, ``c_hot_unpin_all``
      - an unpin-list and an unpin-all job
      - ``hot_ring``, ``hot_stale``, ``hot_full``
@@ -987,9 +990,6 @@ testbench has judged the outcome against the model.
    * - ``c_hot_corrected``, ``c_hot_uncorrected``, ``c_hot_tag_parity``
      - a case ends with a non-zero count
      - ``hot_inject``
-
-No directed case rejects a pin job, so ``c_hot_pin_rejected`` depends on
-the random cases and the model test.
 
 Model test
 ----------
