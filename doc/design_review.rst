@@ -255,7 +255,7 @@ and row burst. The last column says what those runs gave on the design.
        (double flips into codewords of neighbouring rows, padding and an
        INT8 scale and bias in the row's own beat, then one into the row's
        own codeword that must poison).
-     - see below
+     - passes on both builds
    * - A pin list names row A twice. If the second entry is checked against
        valid ways only, it takes a second way and a lookup of A matches two
        ways. If it matches the way being filled and counts as pinned, an
@@ -268,7 +268,7 @@ and row burst. The last column says what those runs gave on the design.
      - ``hot_dup`` (a row twice adjacent, a row twice far apart, and a row
        whose first copy fails with SLVERR named again), with the completion,
        the hits and the row bursts of the next gather checked.
-     - see below
+     - passes on both builds
    * - Gather, pin, gather in one ring. The pin descriptor is fetched while
        the first gather drains, so the kind is known only after the fetch.
        If the pin job waits for zero jobs in flight while counting itself,
@@ -282,7 +282,7 @@ and row burst. The last column says what those runs gave on the design.
      - ``hot_ring`` (gather with slow rows, pin, gather, unpin list,
        gather, unpin all, gather in one doorbell) and ``hot_stop`` (STOP
        with a pin job rung behind a gather).
-     - see below
+     - passes on both builds
    * - An INT8 row at D = 64 at byte 4048 of a page takes two one-beat
        reads, the second holding scale and bias. The first returns SLVERR
        and the way is freed, a later entry of the same set takes it and
@@ -295,7 +295,7 @@ and row burst. The last column says what those runs gave on the design.
        second burst held back 2,000 cycles, a later entry of the same set,
        gathers of the later row in sum and weighted-sum mode, and a second
        pin job that reuses the freed way).
-     - see below
+     - passes on both builds
    * - An upset in a pinned INT8 row's bias makes every later bag that uses
        the row wrong with no error, and no test can reach the tag parity
        check because the injection flips only data codewords.
@@ -306,4 +306,4 @@ and row burst. The last column says what those runs gave on the design.
      - ``hot_inject`` (one and two bits into each of the three, bits beyond
        the item's width and the reserved target), with the cache counters,
        the ``ECC_UE`` poison and the parity misses read from memory.
-     - see below
+     - passes on both builds

@@ -147,7 +147,14 @@ pkg      the packages
 =======  ===================================================================
 
 The target is at least 90% of the lines and 90% of the branches of every
-unit and of the total. The report fails when a unit or the total is below
+unit and of the total. The packages are reported but not held to it, and
+their points are left out of the total. Since the testbenches keep every
+module out of line, Verilator instruments the package functions, and their
+points are shared by every caller. Some of these functions run only at
+elaboration (``ia_latency_k``), and Verilator 5.052 does not count a case
+item or an ``if`` branch that ends in ``return``: the four case items of
+``row_payload_bytes`` read zero in a run where the function itself counted
+over 10,000 calls. The lines of the calling units are held to the target. The report fails when a unit or the total is below
 90%, when a cover point is not hit, when a coverage file is missing, empty
 or cannot be parsed, or when an exclusion matches no point.
 
@@ -965,8 +972,10 @@ duplicates 580 times, and failed with ``DESC_INVALID`` 28 times, ``RD_ERR``
 Cover points
 ------------
 
-The points sit in ``tb_top``. The outcome points are marked once the
-testbench has judged the outcome against the model.
+The format, pin, flip and count points sit in ``tb_top``, and the others in
+the checkers of the command processor, issuer and reorder buffer. The
+outcome points are marked once the testbench has judged the outcome against
+the model.
 
 .. list-table::
    :header-rows: 1
@@ -975,28 +984,52 @@ testbench has judged the outcome against the model.
    * - Cover point
      - Event
      - Cases that reach it
-   * - ``c_hot_hit_<format>``, ``c_hot_miss_<format>``
-     - a looked-up request of the format hits or misses, for all seven
-       formats
+   * - ``c_hot_hit_fp32``, ``c_hot_hit_fp16``, ``c_hot_hit_bf16``,
+       ``c_hot_hit_int8``, ``c_hot_hit_int4``, ``c_hot_hit_e4m3``,
+       ``c_hot_hit_e5m2``
+     - a looked-up request of the format hits
+     - ``hot_pin_mixed``, ``hot_odd_beats``
+   * - ``c_hot_miss_fp32``, ``c_hot_miss_fp16``, ``c_hot_miss_bf16``,
+       ``c_hot_miss_int8``, ``c_hot_miss_int4``, ``c_hot_miss_e4m3``,
+       ``c_hot_miss_e5m2``
+     - a looked-up request of the format misses
      - ``hot_pin_mixed``
    * - ``c_hot_side_ue``
      - a hit leaves the cache poisoned by a scale and bias double error
      - ``hot_inject``
    * - ``c_hot_pin_clean``, ``c_hot_pin_invalid``, ``c_hot_pin_rejected``,
        ``c_hot_pin_full``, ``c_hot_pin_rd_err``
-     - a pin job with every entry pinned or duplicate, a bad entry, a
-       rejected job, ``HOT_FULL`` and ``RD_ERR``
+     - a pin job with every entry pinned or duplicate, a bad entry, a rejected
+       job, ``HOT_FULL`` and ``RD_ERR``
      - ``hot_pin_mixed``, ``hot_full``, ``hot_dup``, ``hot_4k_fail``
    * - ``c_hot_unpin``, ``c_hot_unpin_all``
      - an unpin-list and an unpin-all job
      - ``hot_ring``, ``hot_stale``, ``hot_full``
-   * - ``c_hot_flip_<target>_one``, ``c_hot_flip_<target>_two``
-     - a flip of one or two bits applied to a data codeword, a scale and
-       bias codeword and a tag entry
+   * - ``c_hot_flip_data_one``, ``c_hot_flip_data_two``,
+       ``c_hot_flip_side_one``, ``c_hot_flip_side_two``,
+       ``c_hot_flip_tag_one``, ``c_hot_flip_tag_two``
+     - a flip of one or two bits applied to a data codeword, a scale and bias
+       codeword and a tag entry
      - ``hot_inject``, ``hot_neighbour_ue``
    * - ``c_hot_corrected``, ``c_hot_uncorrected``, ``c_hot_tag_parity``
      - a case ends with a non-zero count
      - ``hot_inject``
+   * - ``c_cmd_hot_behind_gather``
+     - a pin or unpin job waits at the completion barrier behind a gather job
+       in flight
+     - ``hot_ring``, ``hot_dup``, ``hot_full``
+   * - ``c_cmd_hot_creq_stall``
+     - the fill engine holds a control read that the issuer does not take yet
+     - the pin jobs of ``test-cmd``
+   * - ``c_issue_hot``
+     - the issuer allocates a hit row
+     - ``hot_pin_mixed`` and every hot case
+   * - ``c_rob_hot_read``
+     - a release reads the cache data store
+     - ``hot_pin_mixed`` and every hot case
+   * - ``c_rob_hot_ue``
+     - a released piece of a hit row carries ``ECC_UE``
+     - ``hot_inject``, ``hot_neighbour_ue``
 
 Model test
 ----------
@@ -1080,9 +1113,9 @@ were taken with the FP8 tables.
 
 The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
-the branches, lowest unit ``flat`` with 94.6% of its lines). The packages
-and ``fsh_top`` have no points of their own, and neither have the package
-functions, such as the first-error rule.
+the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
+has no points of its own, and the packages are reported only, as described
+above.
 
 Cost of coverage
 ----------------

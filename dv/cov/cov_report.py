@@ -27,9 +27,14 @@ UNITS = [
     ("pkg", r"fsh_.*pkg"),
 ]
 
-# Verilator puts no points into package functions or continuous assignments,
-# so the packages and fsh_top, which holds only instances, may have none
+# Verilator puts no points into continuous assignments, so fsh_top, which
+# holds only instances, may have none, and so may the packages
 OPTIONAL_UNITS = {"pkg", "top"}
+
+# Report the package functions without holding them to the threshold. Their
+# points are shared by every caller, some functions run only at elaboration,
+# and Verilator 5.052 does not count a case item or branch that returns.
+REPORT_ONLY_UNITS = {"pkg"}
 
 LINE_KINDS = {"block"}
 BRANCH_KINDS = {"if", "elsif", "else", "case"}
@@ -251,13 +256,16 @@ def report(args):
         cells = []
         for metric in ("line", "branch"):
             hit, total = totals[unit][metric]
+            cells.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%")
+            if unit in REPORT_ONLY_UNITS:
+                continue
             grand[metric][0] += hit
             grand[metric][1] += total
-            cells.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%")
             if percent(hit, total) < args.min:
                 failures.append(f"{unit} {metric} coverage {percent(hit, total):.1f}% "
                                 f"is below {args.min:.0f}%")
-        lines.append(f"{unit:8} {cells[0]:>16} {cells[1]:>16}")
+        note = "  (reported only)" if unit in REPORT_ONLY_UNITS else ""
+        lines.append(f"{unit:8} {cells[0]:>16} {cells[1]:>16}{note}")
     cells = []
     for metric in ("line", "branch"):
         hit, total = grand[metric]
