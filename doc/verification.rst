@@ -1057,12 +1057,13 @@ leaves out the one after a patch.
 Measured coverage
 =================
 
-The figures below come from ``make coverage``, which runs the same steps
-as the test and coverage stages of ``.ci/run`` (``make coverage-clean test
-COVERAGE=1`` and ``make coverage-report``), on 118 run files: every unit test group, ``test-macros``, the ``test-top`` and
-``test-top-directed`` runs on all three builds and both measurements.
-Every one of the 83 cover points and covergroup bins was hit. These figures
-were taken with the FP8 tables.
+The figures below come from the coverage stage of a clean ``.ci/run``
+(``make coverage-clean test COVERAGE=1`` and ``make coverage-report``) on
+the sources with the pinned hot-row cache, on 146 run files: every unit test
+group, ``test-macros``, the ``test-top`` and ``test-top-directed`` runs on
+all three builds and the measurements. Every one of the 119 cover points and
+covergroup bins was hit. The package functions, reported only, had 44 of 62
+lines (71.0%) and 9 of 18 branches (50.0%).
 
 .. list-table::
    :header-rows: 1
@@ -1072,17 +1073,20 @@ were taken with the FP8 tables.
      - Lines
      - Branches
    * - cmd
-     - 364 of 364 (100%)
-     - 168 of 168 (100%)
+     - 455 of 455 (100%)
+     - 210 of 210 (100%)
    * - idx
-     - 670 of 670 (100%)
+     - 678 of 678 (100%)
      - 295 of 295 (100%)
    * - issue
-     - 135 of 135 (100%)
+     - 137 of 137 (100%)
      - 58 of 58 (100%)
    * - rob
-     - 468 of 468 (100%)
-     - 155 of 155 (100%)
+     - 504 of 504 (100%)
+     - 162 of 162 (100%)
+   * - hot
+     - 533 of 534 (99.8%)
+     - 224 of 226 (99.1%)
    * - deq
      - 42 of 42 (100%)
      - 27 of 27 (100%)
@@ -1108,10 +1112,13 @@ were taken with the FP8 tables.
      - 154 of 154 (100%)
      - 80 of 80 (100%)
    * - total
-     - 2,835 of 2,835 (100%)
-     - 1,247 of 1,247 (100%)
+     - 3,505 of 3,506 (100.0%)
+     - 1,520 of 1,522 (99.9%)
 
-The exclusions remove 27 points. The totals without them were last taken
+The three missed points of ``fsh_hot`` are the saturation of a cache
+counter, which no test counts up to, and the default item of the fill
+engine's entry state register, which holds only listed states. They are
+not excluded. The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
 the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
 has no points of its own, and the packages are reported only, as described

@@ -296,14 +296,12 @@ test group at full size and is not part of CI. Every Verilator build keeps
 its modules out of line (`-fno-inline`), which cuts the compile time of the
 testbenches with the 64 dequantizer lanes to a fraction. A mutant run stops
 at its first failing check (`STOP_ON_ERROR=1`), so the rest of its test
-group is skipped. A clean run of
-`.ci/run` pinned to two cores with an empty HOME took 4,031 s (67 minutes),
-with 7,962 s of CPU time in the stages. The test stage took 3,932 s, formal
-2,975 s and mutants 4,018 s of wall time, side by side. That run was on earlier sources,
-before the dequantizer test was added. On the sources with the FP8 tables a
-clean run with an empty HOME on eight cores, shared with one layout run,
-took 1,040 s (17 minutes) with 5,469 s of CPU time in the stages, and the
-script's own estimate for two cores is at least 45 minutes.
+group is skipped. On the sources with the pinned hot-row cache, a clean run of
+`.ci/run` with an empty HOME on eight cores, shared with other builds, took
+1,171 s (20 minutes) with 5,389 s of CPU time in the stages, and the
+script's own estimate for two cores is at least 44 minutes. A run pinned to
+two cores has not been made on these sources. The last one, on sources before
+the dequantizer test was added, took 4,031 s (67 minutes).
 
 | Target | What it does |
 |---|---|
