@@ -2,6 +2,7 @@ rtl/fsh_pkg.sv
 rtl/fsh_secded_pkg.sv
 rtl/fsh_idx_pkg.sv
 rtl/fsh_idx_recip_pkg.sv
+rtl/fsh_hot_fill_pkg.sv
 rtl/fsh_secded_enc.sv
 rtl/fsh_secded_dec.sv
 rtl/fsh_fifo.sv
@@ -51,6 +52,9 @@ rtl/fsh_ow.sv
 rtl/fsh_hot_tags.sv
 rtl/fsh_hot_data.sv
 rtl/fsh_hot_lookup.sv
+rtl/fsh_hot_fill_list.sv
+rtl/fsh_hot_fill_entry.sv
+rtl/fsh_hot_fill_rows.sv
 rtl/fsh_hot_fill.sv
 rtl/fsh_hot.sv
 rtl/fsh_top.sv

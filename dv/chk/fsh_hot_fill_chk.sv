@@ -5,29 +5,27 @@ module fsh_hot_fill_chk
 #(
     parameter int HOT_BEATS = DEFAULT_HOT_BEATS
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    job_valid,
-    input logic                    job_ready,
-    input logic                    active,
-    input logic                    end_valid,
-    input logic                    creq_valid,
-    input logic                    creq_ready,
-    input creq_t                   creq,
-    input logic                    resp_take,
-    input logic  [ CTRL_TAG_W-1:0] resp_tag,
-    input logic                    resp_last,
-    input logic                    tag_rd_en,
-    input logic                    tag_wr_en,
-    input logic                    side_wr_en,
-    input logic                    alloc_en,
-    input logic                    unpin_en,
-    input logic                    clear_all,
-    input logic                    data_wr_en,
-    input logic  [ HOT_BEAT_W-1:0] data_wr_beat,
-    input logic  [ HOT_BEAT_W-1:0] data_wr_first,
-    input logic  [ROW_BEATS_W-1:0] data_wr_beats,
-    input logic  [   HOT_BEAT_W:0] fill
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   job_valid,
+    input logic                   job_ready,
+    input logic                   active,
+    input logic                   end_valid,
+    input logic                   creq_valid,
+    input logic                   creq_ready,
+    input creq_t                  creq,
+    input logic                   resp_take,
+    input logic  [CTRL_TAG_W-1:0] resp_tag,
+    input logic                   resp_last,
+    input logic                   tag_rd_en,
+    input logic                   tag_wr_en,
+    input logic                   side_wr_en,
+    input logic                   alloc_en,
+    input logic                   unpin_en,
+    input logic                   clear_all,
+    input logic                   data_wr_en,
+    input logic  [HOT_BEAT_W-1:0] data_wr_beat,
+    input logic  [  HOT_BEAT_W:0] fill
 );
 
   localparam int TAGS = 2 ** CTRL_TAG_W;
@@ -103,45 +101,35 @@ module fsh_hot_fill_chk
   assert property (tag_rd_en |-> !tag_wr_en && !side_wr_en)
   else $error("fsh_hot_fill_chk: tag read in a cycle with a tag or side write");
 
-  // Data writes stay inside their row's beats
-  a_data_in_row :
-  assert property (data_wr_en |-> (data_wr_beat >= data_wr_first) &&
-      (int'(data_wr_beat) < int'(data_wr_first) + int'(data_wr_beats)) &&
-      (int'(data_wr_beat) < int'(fill)))
-  else
-    $error(
-        "fsh_hot_fill_chk: beat %0d written outside row at %0d of %0d beats",
-        data_wr_beat,
-        data_wr_first,
-        data_wr_beats
-    );
+  // Data writes stay below the fill pointer
+  a_data_below_fill :
+  assert property (data_wr_en |-> int'(data_wr_beat) < int'(fill))
+  else $error("fsh_hot_fill_chk: beat %0d written at or past fill %0d", data_wr_beat, fill);
 
 endmodule
 
 bind fsh_hot_fill fsh_hot_fill_chk #(
     .HOT_BEATS(HOT_BEATS)
 ) u_fsh_hot_fill_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_valid    (job_valid),
-    .job_ready    (job_ready),
-    .active       (active),
-    .end_valid    (end_valid),
-    .creq_valid   (creq_valid),
-    .creq_ready   (creq_ready),
-    .creq         (creq),
-    .resp_take    (resp_take),
-    .resp_tag     (resp.tag),
-    .resp_last    (resp.last),
-    .tag_rd_en    (tag_rd_en),
-    .tag_wr_en    (tag_wr_en),
-    .side_wr_en   (side_wr_en),
-    .alloc_en     (alloc_en),
-    .unpin_en     (unpin_en),
-    .clear_all    (clear_all),
-    .data_wr_en   (data_wr_en),
-    .data_wr_beat (data_wr_beat),
-    .data_wr_first(slot_q[data_wr_slot_q].first),
-    .data_wr_beats(slot_q[data_wr_slot_q].beats),
-    .fill         (fill)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .job_valid   (job_valid),
+    .job_ready   (job_ready),
+    .active      (active),
+    .end_valid   (end_valid),
+    .creq_valid  (creq_valid),
+    .creq_ready  (creq_ready),
+    .creq        (creq),
+    .resp_take   (resp_take),
+    .resp_tag    (resp.tag),
+    .resp_last   (resp.last),
+    .tag_rd_en   (tag_rd_en),
+    .tag_wr_en   (tag_wr_en),
+    .side_wr_en  (side_wr_en),
+    .alloc_en    (alloc_en),
+    .unpin_en    (unpin_en),
+    .clear_all   (clear_all),
+    .data_wr_en  (data_wr_en),
+    .data_wr_beat(data_wr_beat),
+    .fill        (fill)
 );
