@@ -368,9 +368,6 @@ not been done yet, so the items below are open.
    * - No mutant rows from the cache's lines
      - The table has no rows drawn from ``fsh_hot`` or from the lines the
        cache changed.
-   * - ``fsh_hot_fill`` is longer than the house limit
-     - The fill engine is one module of about 930 lines, past the split the
-       house style asks for at about 600 lines of logic.
 
 Features not yet built
 ======================

@@ -9,18 +9,29 @@ burst for it and the reorder buffer reads the row from the cache's data
 store instead of its own line store. Pin and unpin jobs fill and clear the
 cache through the command processor.
 
-The unit is four modules:
+The unit is made of the following modules:
 
-=====================  ==========================================================
-Module                 Contents
-=====================  ==========================================================
-``fsh_hot_lookup``     lookup pipeline, output FIFO and its credits
-``fsh_hot_tags``       tag and side RAMs, valid and busy flops, entry count
-``fsh_hot_data``       data-store banks with their SECDED encoders and decoders
-``fsh_hot_fill``       fill engine, which runs pin, unpin and unpin-all jobs
-``fsh_hot``            the four above, the tag-store read multiplexer, the
-                       counters and the injection routing
-=====================  ==========================================================
+=========================  ======================================================
+Module                     Contents
+=========================  ======================================================
+``fsh_hot_lookup``         lookup pipeline, output FIFO and its credits
+``fsh_hot_tags``           tag and side RAMs, valid and busy flops, entry count
+``fsh_hot_data``           data-store banks with their SECDED encoders and
+                           decoders
+``fsh_hot_fill``           fill engine, which runs pin, unpin and unpin-all jobs,
+                           made of the three modules below
+``fsh_hot_fill_list``      list reads, list checks and the list buffer
+``fsh_hot_fill_entry``     per-entry set read, compare and decision, tag write,
+                           unpin and fill pointer
+``fsh_hot_fill_rows``      row reads, response beats, data-store and side
+                           writes, row slots and row completion
+``fsh_hot``                lookup, tag store, data store and fill engine, the
+                           tag-store read multiplexer, the counters and the
+                           injection routing
+=========================  ======================================================
+
+``fsh_hot_fill_pkg`` holds the fill engine's shared sizes, its list entry and
+read tag types and the burst sizing function.
 
 Pin and gather activity never overlap, because the command processor treats
 every pin or unpin job as a barrier. The tag, side and data RAMs are
@@ -169,6 +180,53 @@ The checked codewords with a single-bit and with a double-bit error of all
 banks read in cycle c are summed and given on ``rd_corrected`` and
 ``rd_uncorrected`` in cycle c + 3, once per read.
 
+Fill engine
+===========
+
+The fill engine takes a job from the command processor while no job runs.
+An unpin-all job clears every way and the fill pointer and reads no list.
+Pin and unpin jobs read their list through the command processor's control
+requester and decide its entries one at a time, in list order.
+
+The list reader issues list reads of at most 16 beats that never cross a 4
+KB page, and only while the 32-beat list buffer has room for the whole
+burst. Each beat holds four entries, which are checked as they are written
+into the buffer. An entry of a failed list beat gets ``RD_ERR`` and an entry
+that breaks the list entry rules gets ``DESC_INVALID``.
+
+Each entry passes three steps, one cycle each at best:
+
+=======  =====================================================================
+Step     Action
+=======  =====================================================================
+read     the entry's set is read from the tag store, unless the entry
+         failed its checks. The read waits while a tag or side write is
+         made in the same cycle.
+compare  every way is compared without parity, and the duplicate, the lowest
+         free way and the room below ``HOT_BEATS`` are registered
+act      the entry is decided. A pin entry that allocates waits here for a
+         free row slot and an idle row issuer.
+=======  =====================================================================
+
+The next entry is taken in the cycle its predecessor acts, so an entry takes
+three cycles, or four after an allocation because the tag write of the
+allocation delays the next read. An allocation writes the tag and claims
+the way from registers in the next cycle, with the fill pointer as the
+entry's first beat, and advances the fill pointer by the row's beats
+rounded up to even. An unpin entry clears its matching valid ways when it
+acts.
+
+The row tracker holds up to eight rows in flight. Row reads are issued
+ahead of list reads. A row takes one read, or two when it has more than 16
+beats or crosses a 4 KB page. Every returned row beat is written into the
+data store one cycle after it arrives. The pad beat of a row with an odd
+beat count is written as zeros in a cycle without a response beat, and the
+trailer beat of an INT8 or INT4 row also writes its scale and bias
+codeword into the side RAM. A row is reported to the tag store once its
+last read has returned and its pad beat is written, so no beat of a valid
+entry is written afterwards. The job ends once every entry has acted and
+every read, pad beat and tag store update is done.
+
 Error injection
 ===============
 
@@ -299,3 +357,28 @@ The bound checker ``fsh_hot_chk`` asserts the following:
   ``rd_ue`` hold until the bank's next read,
 * the clearable counters only grow or clear, and ``hot_cmd_inject_done``
   comes only with ``ARM`` set and a target other than 3.
+
+The fill engine's checkers are bound to ``fsh_hot_fill``, its list reader and
+its row tracker:
+
+===========================  ==================================================
+Checker                      Assertions
+===========================  ==================================================
+``fsh_hot_fill_chk``         the fill pointer stays even and within
+                             ``HOT_BEATS``, a control read tag is never reused
+                             while outstanding, a refused control read is held
+                             and never crosses 4 KB, the cache is updated only
+                             while a job runs, a job ends with no read
+                             outstanding, a tag read never shares a cycle with
+                             a tag or side write, and every data write is below
+                             the fill pointer
+``fsh_hot_fill_list_chk``    list credits never pass the 32-beat buffer, a
+                             list beat is written only into an empty slot and
+                             read only from a full one, the buffer is empty
+                             when a job is taken, and an offered entry is held
+                             until it is taken
+``fsh_hot_fill_rows_chk``    a row is allocated only into a free slot with the
+                             row issuer idle, row beats and pad beats belong to
+                             busy slots, and every data write falls inside its
+                             row's beats
+===========================  ==================================================
