@@ -197,6 +197,10 @@ cache itself. The
 designs of the runs marked proved unchanged were laid out on earlier sources,
 and `make layout-equiv` proves their RTL unchanged since the commit that
 recorded their figures.
+`make layout-equiv` also proves `fsh_hot` at the default build, flattened,
+unchanged since the commit before its fill engine was split into modules, so
+that a layout of `fsh_hot` from that commit stands for the present RTL. It
+took 840 s with `make layout-equiv LAYOUT_EQUIV_RUNS=hot`.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
