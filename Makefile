@@ -106,7 +106,7 @@ elab: $(RTL_FILES) syn/elab.ys
 	@echo "elab: PASS"
 
 # Mutants join as each unit's own tests pass; the table names the test per row
-MUTANT_TESTS := cmd idx rob pool spad ia flat ow top-case
+MUTANT_TESTS := cmd idx rob pool spad ia flat ow hot top-case
 MUTANT_JOBS  ?= 2
 
 mutants:

@@ -2,7 +2,7 @@
 # Draw mutant lines and append them to the mutant table
 #
 # Usage: dv/mutants/draw.sh COUNT [SEED] [SINCE]
-# Lines are drawn with shuf across the ten units, half from control logic.
+# Lines are drawn with shuf across the units, half from control logic.
 # With SINCE, a revision, only lines changed since it are drawn, spread over
 # the units that changed. Existing rows are kept; a later draw only adds rows.
 set -euo pipefail
@@ -13,7 +13,7 @@ seed=${2:-1}
 since=${3:-}
 table=dv/mutants/table.tsv
 removed=dv/mutants/removed.tsv
-units="cmd idx issue rob deq pool spad ia flat ow"
+units="cmd idx issue rob deq pool spad ia flat ow hot"
 
 # Fixed operator list: pattern@replacement, tried in this order
 operators=(
