@@ -241,9 +241,7 @@ Tests
 Mutants
 =======
 
-``make mutants`` runs the 30 rows of ``dv/mutants/table.tsv``. One row of
-the first draw was removed because it does not build
-(``dv/mutants/removed.tsv``). Four rows survive their test and are listed in
+Four rows of ``dv/mutants/table.tsv`` survive their test and are listed in
 ``dv/mutants/survivors.tsv``:
 
 .. list-table::
@@ -365,9 +363,11 @@ not been done yet, so the items below are open.
        format and D, at most one matching way, no write to a valid entry's
        beats) are concurrent assertions in the cache's checker and run in
        every simulation, but no SymbiYosys proof exists yet.
-   * - No mutant rows from the cache's lines
-     - The table has no rows drawn from ``fsh_hot`` or from the lines the
-       cache changed.
+   * - Few mutant rows from the cache's lines
+     - Three rows come from the lines the cache added or changed, and all
+       three are killed. The draw spreads its rows evenly over the units
+       that changed, so the cache's own files got one row, in the lookup
+       stage. The fill engine and the tag and data stores have none.
    * - ``fsh_hot_fill`` is longer than the house limit
      - The fill engine is one module of about 930 lines, past the split the
        house style asks for at about 600 lines of logic.

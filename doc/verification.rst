@@ -1137,3 +1137,58 @@ after more than 5,700 s and 2,100 s. Since then the coverage build of the
 default ``tb_top`` took 325 s against 209 s plain, and the coverage build of
 the small one 246 s. These figures were taken on a shared, loaded machine, so
 they compare with each other but not with another machine.
+
+Mutant rows
+===========
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` to a copy of
+the RTL and runs the test that the row names until its first failing check.
+The rows are deliberate test bugs and never enter the product. A row is
+killed when its test fails a check, when an assertion of a bound checker
+fires or when the testbench's cycle watchdog ends the run. A row that does
+not build and a run stopped by the wall-clock time-out are not kills, and
+the run fails on them. You can run some of the rows by listing them:
+
+.. code-block:: sh
+
+   make mutants MUTANT_IDS="m35 m36 m37"
+
+New rows are drawn with ``dv/mutants/draw.sh COUNT SEED SINCE``. The script
+picks lines with ``shuf``, spread evenly over the units and alternating
+between control and data lines, and applies the first operator of its fixed
+list that the line holds. With ``SINCE`` it draws only from lines changed
+since that revision. A later draw only adds rows.
+
+The table holds 36 rows. One more row of the first draw was removed because
+it does not build (``dv/mutants/removed.tsv``). 32 rows are killed, two are
+proved equivalent and two are waived, as the known issues list.
+
+Rows of the hot-row cache
+-------------------------
+
+Three rows were drawn with ``dv/mutants/draw.sh 3 hot-row-cache e5128c3``
+from the lines that the pinned hot-row cache added or changed, after the
+fill engine was split into its list, entry and row modules. Revision
+``e5128c3`` is the one before the cache's first commit, so the candidates
+were every line of ``fsh_hot`` and its submodules and the changed lines of
+the command processor, index fetch, issuer and reorder buffer. A run of
+``make mutants`` with ``MUTANT_IDS="m35 m36 m37"`` killed all three in
+592 s of wall time on a shared machine.
+
+====  ======================================  ===================================
+Row   Fault                                   Killed by
+====  ======================================  ===================================
+m35   ``fsh_idx_row`` marks every table row   ``test-idx``, whose model expects
+      for a lookup, whatever the job's        no lookup for a job without
+      ``flags[6]``                            ``flags[6]``
+m36   ``fsh_issue`` queues hit and poisoned   ``test-rob``, through the issuer
+      rows for a read port                    checker's assertion that no hit row
+                                              is queued for a port
+m37   ``fsh_hot_lookup`` accepts a request    ``test-hot``, which sees a row
+      whenever it is ready, without valid     request pass with none expected
+====  ======================================  ===================================
+
+Of the earlier 33 rows, only m1, m7 and m8 were run again on the sources
+with the split fill engine, with ``MUTANT_IDS="m1 m7 m8"``, and all three
+were still killed. The kills of the other 30 are those of the last full
+``make mutants`` run before the cache's rows were drawn.
