@@ -98,6 +98,11 @@ module tb_hot;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The unit's row ready rises one cycle after reset
+  int cycles_out_of_reset;
+
+  always @(posedge clk) cycles_out_of_reset <= rst_n ? cycles_out_of_reset + 1 : 0;
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR hot: [%0d %s] %s", cycle, phase, msg);
@@ -115,6 +120,107 @@ module tb_hot;
       $finish;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios reached, counted from the model's decisions
+
+  typedef enum int {
+    CASE_LOOKUP_OFF,
+    CASE_LOOKUP_POISONED,
+    CASE_HIT_FP32,
+    CASE_HIT_FP16,
+    CASE_HIT_BF16,
+    CASE_HIT_INT8,
+    CASE_HIT_INT4,
+    CASE_HIT_E4M3,
+    CASE_HIT_E5M2,
+    CASE_MISS,
+    CASE_MISS_NEAR,
+    CASE_TAG_PARITY_MISS,
+    CASE_TAG_PARITY_BESIDE_HIT,
+    CASE_SIDE_CORRECTED,
+    CASE_SIDE_UNCORRECTED,
+    CASE_DATA_CORRECTED,
+    CASE_DATA_UNCORRECTED,
+    CASE_DATA_FLIP_UNCHECKED,
+    CASE_PADDING_READ,
+    CASE_PIN_NEW,
+    CASE_PIN_ODD_BEATS,
+    CASE_PIN_ACROSS_4K,
+    CASE_PIN_OVER_16_BEATS,
+    CASE_STORE_EXACTLY_FULL,
+    CASE_WAY_AFTER_UNPIN,
+    CASE_WAY_AFTER_FAILURE,
+    CASE_DUP_ADJACENT,
+    CASE_DUP_EARLIER_JOB,
+    CASE_DUP_SAME_JOB,
+    CASE_DUP_FAILED,
+    CASE_FULL_NO_WAY,
+    CASE_FULL_NO_ROOM,
+    CASE_INVALID_UNALIGNED,
+    CASE_INVALID_HIGH_ADDR,
+    CASE_INVALID_FORMAT,
+    CASE_INVALID_DIM_RANGE,
+    CASE_INVALID_DIM_STEP,
+    CASE_ROW_RD_ERR,
+    CASE_ROW_RD_ERR_SPLIT,
+    CASE_LIST_RD_ERR_PIN,
+    CASE_LIST_ACROSS_4K,
+    CASE_LIST_OVER_16_BEATS,
+    CASE_UNPIN_CLEARS,
+    CASE_UNPIN_NOT_PINNED,
+    CASE_UNPIN_NEAR,
+    CASE_UNPIN_INVALID,
+    CASE_LIST_RD_ERR_UNPIN,
+    CASE_UNPIN_ALL,
+    CASE_TAG_FLIP_ONE,
+    CASE_TAG_FLIP_TWO,
+    CASE_SIDE_FLIP_ONE,
+    CASE_SIDE_FLIP_TWO,
+    CASE_DATA_FLIP_ONE,
+    CASE_DATA_FLIP_TWO,
+    CASE_DATA_FLIP_PADDED_ROW,
+    CASE_FLIP_BEYOND_ITEM,
+    CASE_INJECT_RESERVED,
+    CASE_CLEAR_WHILE_COUNTING,
+    CASE_LOOKUP_FIRST_READY,
+    CASE_RESET_MID_PIN,
+    CASE_COUNT
+  } case_e;
+
+  longint unsigned reached[CASE_COUNT];
+
+  function automatic void note(case_e scenario);
+    reached[scenario]++;
+  endfunction
+
+  // Why a scenario cannot occur on this build, or an empty string
+  function automatic string unreachable(case_e scenario);
+    int longest;
+    longest = (48 + 4 * D_MAX + 63) / 64;
+    if (scenario == CASE_PIN_OVER_16_BEATS && longest <= CTRL_MAX_BEATS)
+      return $sformatf("D_MAX %0d gives rows of at most %0d beats", D_MAX, longest);
+    return "";
+  endfunction
+
+  // Print every count and fail on a reachable one that stayed zero
+  function automatic void report_cases();
+    for (int c = 0; c < CASE_COUNT; c++) begin
+      case_e scenario;
+      string name;
+      string reason;
+      scenario = case_e'(c);
+      name = scenario.name();
+      while (name.len() < 28) name = {name, " "};
+      reason = unreachable(scenario);
+      if (reason != "") begin
+        $display("hot: case %s %0d, cannot occur: %s", name, reached[c], reason);
+        continue;
+      end
+      $display("hot: case %s %0d", name, reached[c]);
+      if (reached[c] == 0) fail($sformatf("case %s never reached", scenario.name()));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Memory image
@@ -283,12 +389,15 @@ module tb_hot;
     bit quant;
     logic [63:0] sb;
     int side_flips;
+    bit unpinned;
+    bit failed;
   } way_s;
 
   way_s ways[HOT_SETS][HOT_WAYS];
   int fill;
   line_t store[HOT_BEATS];
   bit store_known[HOT_BEATS];
+  bit store_padding[HOT_BEATS];
   logic [CODEWORD_W-1:0] store_flip[int];
   longint unsigned count[HOT_COUNTERS];
 
@@ -313,6 +422,8 @@ module tb_hot;
     for (int w = 0; w < HOT_WAYS; w++) begin
       ways[s][w].valid = 0;
       ways[s][w].taken = 0;
+      ways[s][w].unpinned = 0;
+      ways[s][w].failed = 0;
     end
     fill = 0;
     for (int b = 0; b < HOT_BEATS; b++) store_known[b] = 0;
@@ -365,10 +476,37 @@ module tb_hot;
     return row;
   endfunction
 
+  // Count the checks that an invalid entry fails
+  function automatic void note_invalid(row_s row);
+    if (row.addr % 16 != 0) note(CASE_INVALID_UNALIGNED);
+    if (row.addr >= (u64_t'(1) << 48)) note(CASE_INVALID_HIGH_ADDR);
+    if (row.fmt > 6) note(CASE_INVALID_FORMAT);
+    if (row.dim < 16 || row.dim > D_MAX) note(CASE_INVALID_DIM_RANGE);
+    if (row.dim % 16 != 0) note(CASE_INVALID_DIM_STEP);
+  endfunction
+
+  function automatic void note_flip(int flips, case_e one, case_e two);
+    case (flips)
+      0: note(CASE_FLIP_BEYOND_ITEM);
+      1: note(one);
+      default: note(two);
+    endcase
+  endfunction
+
+  function automatic bit same_row(row_s a, row_s b);
+    return a.addr == b.addr && a.fmt == b.fmt && a.dim == b.dim;
+  endfunction
+
+  function automatic int flip_count(int width);
+    return $countones(inject_mask(CODEWORD_W) & ((CODEWORD_W'(1) << width) - 1));
+  endfunction
+
   // Take a pin, unpin or unpin-all job into the model
   function automatic void model_job(hotjob_t job);
     int tag_flip_used;
     int side_flip_used;
+    row_s previous;
+    bit previous_valid;
     expect_end = '0;
     expect_reads.delete();
     job_rows_read = 0;
@@ -379,13 +517,22 @@ module tb_hot;
     side_flip_used = 0;
 
     if (job.kind == HOT_JOB_UNPIN_ALL) begin
-      for (int s = 0; s < HOT_SETS; s++) for (int w = 0; w < HOT_WAYS; w++) ways[s][w].valid = 0;
+      note(CASE_UNPIN_ALL);
+      for (int s = 0; s < HOT_SETS; s++)
+      for (int w = 0; w < HOT_WAYS; w++) begin
+        ways[s][w].valid = 0;
+        ways[s][w].unpinned = 0;
+        ways[s][w].failed = 0;
+      end
       fill = 0;
       return;
     end
 
     list_lines = (int'(job.count) * 16 + 63) / 64;
     expect_lines(list_first_line, list_lines);
+    if (list_first_line % 64 + u64_t'(list_lines) > 64) note(CASE_LIST_ACROSS_4K);
+    if (list_lines > CTRL_MAX_BEATS) note(CASE_LIST_OVER_16_BEATS);
+    previous_valid = 0;
 
     for (int position = 0; position < int'(job.count); position++) begin
       row_s row;
@@ -395,27 +542,52 @@ module tb_hot;
       bit duplicate;
       row = list_entry(u64_t'(job.list_addr), position, beat_failed);
       if (beat_failed) begin
+        note(job.kind == HOT_JOB_UNPIN ? CASE_LIST_RD_ERR_UNPIN : CASE_LIST_RD_ERR_PIN);
         record_failure(position, ERR_RD);
+        previous_valid = 0;
         continue;
       end
       if (!entry_valid(row)) begin
+        if (job.kind == HOT_JOB_UNPIN) note(CASE_UNPIN_INVALID);
+        else note_invalid(row);
         record_failure(position, ERR_DESC_INVALID);
+        previous_valid = 0;
         continue;
       end
       set = set_of(row.addr);
 
       // Unpin clears every matching valid entry
       if (job.kind == HOT_JOB_UNPIN) begin
-        for (int w = 0; w < HOT_WAYS; w++)
-        if (ways[set][w].valid && tag_matches(ways[set][w].tag, row)) ways[set][w].valid = 0;
+        bit cleared;
+        bit near;
+        cleared = 0;
+        near = 0;
+        for (int w = 0; w < HOT_WAYS; w++) begin
+          if (ways[set][w].valid && tag_matches(ways[set][w].tag, row)) begin
+            ways[set][w].valid = 0;
+            ways[set][w].unpinned = 1;
+            cleared = 1;
+          end else if (ways[set][w].valid && ways[set][w].tag[HOT_TAG_ADDR_W-1:0] == row.addr[47:4]) begin
+            near = 1;
+          end
+        end
+        if (cleared) note(CASE_UNPIN_CLEARS);
+        else note(near ? CASE_UNPIN_NEAR : CASE_UNPIN_NOT_PINNED);
         continue;
       end
 
       // Duplicates of valid or taken ways change nothing
       duplicate = 0;
       for (int w = 0; w < HOT_WAYS; w++)
-      if ((ways[set][w].valid || ways[set][w].taken) && tag_matches(ways[set][w].tag, row))
+      if ((ways[set][w].valid || ways[set][w].taken) && tag_matches(ways[set][w].tag, row)) begin
         duplicate = 1;
+        if (!ways[set][w].taken) note(CASE_DUP_EARLIER_JOB);
+        else if (ways[set][w].valid) note(CASE_DUP_SAME_JOB);
+        else note(CASE_DUP_FAILED);
+      end
+      if (duplicate && previous_valid && same_row(row, previous)) note(CASE_DUP_ADJACENT);
+      previous = row;
+      previous_valid = 1;
       if (duplicate) continue;
 
       // Lowest free way and room in the data store
@@ -423,35 +595,50 @@ module tb_hot;
       for (int w = HOT_WAYS - 1; w >= 0; w--)
       if (!ways[set][w].valid && !ways[set][w].taken) way = w;
       if (way < 0 || fill + row_span(row) > HOT_BEATS) begin
+        note(way < 0 ? CASE_FULL_NO_WAY : CASE_FULL_NO_ROOM);
         record_failure(position, CQ_ERR_HOT_FULL);
         continue;
       end
+      if (ways[set][way].unpinned) note(CASE_WAY_AFTER_UNPIN);
+      if (ways[set][way].failed) note(CASE_WAY_AFTER_FAILURE);
+      ways[set][way].unpinned = 0;
+      ways[set][way].failed = 0;
 
       // Allocate, read and copy the row
       begin
         u64_t line0;
         bit row_failed;
+        bit split;
         int first;
         line0 = row.addr >> 6;
         first = fill;
         fill += row_span(row);
+        if (fill == HOT_BEATS) note(CASE_STORE_EXACTLY_FULL);
         expect_lines(line0, row_beats(row));
         job_rows_read++;
         row_failed = 0;
         for (int b = 0; b < row_beats(row); b++) if (mem_err.exists(line0 + u64_t'(b))) row_failed = 1;
+        split = line0 % 64 + u64_t'(row_beats(row)) > 64 || row_beats(row) > CTRL_MAX_BEATS;
         ways[set][way].taken = 1;
         ways[set][way].tag = tag_of(row, first);
         ways[set][way].quant = quantized(row.fmt);
         ways[set][way].sb = row_sb(row);
         ways[set][way].side_flips = 0;
         if (row_failed) begin
+          note(split ? CASE_ROW_RD_ERR_SPLIT : CASE_ROW_RD_ERR);
+          ways[set][way].failed = 1;
           record_failure(position, ERR_RD);
           continue;
         end
         ways[set][way].valid = 1;
+        note(CASE_PIN_NEW);
+        if (row_beats(row) % 2 != 0) note(CASE_PIN_ODD_BEATS);
+        if (line0 % 64 + u64_t'(row_beats(row)) > 64) note(CASE_PIN_ACROSS_4K);
+        if (row_beats(row) > CTRL_MAX_BEATS) note(CASE_PIN_OVER_16_BEATS);
         for (int b = 0; b < row_span(row); b++) begin
           store[first+b] = (b < row_beats(row)) ? mem_line(line0 + u64_t'(b)) : '0;
           store_known[first+b] = 1;
+          store_padding[first+b] = b >= row_beats(row);
           for (int k = 0; k < HOT_CODEWORDS; k++) store_flip.delete((first + b) * HOT_CODEWORDS + k);
         end
 
@@ -459,19 +646,24 @@ module tb_hot;
         if (arm && inject.target == HOT_INJ_TAG && tag_flip_used == 0) begin
           ways[set][way].tag ^= inject_mask(TAG_W)[TAG_W-1:0];
           tag_flip_used = 1;
+          note_flip(flip_count(TAG_W), CASE_TAG_FLIP_ONE, CASE_TAG_FLIP_TWO);
         end
         if (arm && inject.target == HOT_INJ_SIDE && side_flip_used == 0 && quantized(row.fmt)) begin
           ways[set][way].side_flips = $countones(inject_mask(CODEWORD_W));
           side_flip_used = 1;
+          note_flip(flip_count(CODEWORD_W), CASE_SIDE_FLIP_ONE, CASE_SIDE_FLIP_TWO);
         end
         if (arm && inject.target == HOT_INJ_DATA && !data_flip_pending && expect_done == 0) begin
           data_flip_pending = 1;
           data_flip_first_beat = first;
           data_flip_line0 = line0;
+          note_flip(flip_count(CODEWORD_W), CASE_DATA_FLIP_ONE, CASE_DATA_FLIP_TWO);
+          if (row_beats(row) % 2 != 0) note(CASE_DATA_FLIP_PADDED_ROW);
         end
       end
     end
     if (tag_flip_used || side_flip_used || data_flip_pending) expect_done = 1;
+    if (arm && inject.target == hot_inj_e'(2'd3) && job_rows_read > 0) note(CASE_INJECT_RESERVED);
   endfunction
 
   // Free the ways of failed rows once the job has ended
@@ -486,12 +678,17 @@ module tb_hot;
     int set;
     int hit_way;
     bit parity_miss;
+    bit near;
     hot_tag_t hit_tag;
     result.req  = request;
     result.hit  = 1'b0;
     result.beat = '0;
     result.sb   = '0;
+    if (!request.hot_lookup) note(CASE_LOOKUP_OFF);
+    else if (request.poison) note(CASE_LOOKUP_POISONED);
     if (!request.hot_lookup || request.poison) return result;
+    if (cycles_out_of_reset <= 1) note(CASE_LOOKUP_FIRST_READY);
+    if (cmd_hot_count_clear != '0) note(CASE_CLEAR_WHILE_COUNTING);
 
     count[HOT_CNT_LOOKUPS]++;
     row.addr = u64_t'(request.addr);
@@ -500,6 +697,7 @@ module tb_hot;
     set = set_of(row.addr);
     hit_way = -1;
     parity_miss = 0;
+    near = 0;
     for (int w = 0; w < HOT_WAYS; w++) begin
       if (!ways[set][w].valid) continue;
       if (^ways[set][w].tag) begin
@@ -509,20 +707,30 @@ module tb_hot;
       if (tag_matches(ways[set][w].tag, row)) begin
         if (hit_way >= 0) fail("testbench: two ways match one row");
         else hit_way = w;
+      end else if (ways[set][w].tag[HOT_TAG_ADDR_W-1:0] == row.addr[47:4]) begin
+        near = 1;
       end
     end
-    if (parity_miss) count[HOT_CNT_PARITY]++;
+    if (parity_miss) begin
+      count[HOT_CNT_PARITY]++;
+      note(hit_way < 0 ? CASE_TAG_PARITY_MISS : CASE_TAG_PARITY_BESIDE_HIT);
+    end
+    if (hit_way < 0 && !parity_miss) note(near ? CASE_MISS_NEAR : CASE_MISS);
     if (hit_way < 0) return result;
 
     count[HOT_CNT_HITS]++;
+    note(case_e'(int'(CASE_HIT_FP32) + row.fmt));
     if (ways[set][hit_way].quant && ways[set][hit_way].side_flips >= 2) begin
       count[HOT_CNT_UNCORRECTED]++;
+      note(CASE_SIDE_UNCORRECTED);
       result.req.poison = 1'b1;
       result.req.err = ERR_ECC_UE;
       return result;
     end
-    if (ways[set][hit_way].quant && ways[set][hit_way].side_flips == 1)
+    if (ways[set][hit_way].quant && ways[set][hit_way].side_flips == 1) begin
       count[HOT_CNT_CORRECTED]++;
+      note(CASE_SIDE_CORRECTED);
+    end
     hit_tag = hot_tag_t'(ways[set][hit_way].tag);
     result.hit  = 1'b1;
     result.beat = hit_tag.beat;
@@ -843,9 +1051,15 @@ module tb_hot;
       if (count_it && read.check[k] && flips == 1) begin
         count[HOT_CNT_CORRECTED]++;
         reads_corrected++;
+        note(CASE_DATA_CORRECTED);
       end
-      if (count_it && read.check[k] && flips >= 2) count[HOT_CNT_UNCORRECTED]++;
+      if (count_it && read.check[k] && flips >= 2) begin
+        count[HOT_CNT_UNCORRECTED]++;
+        note(CASE_DATA_UNCORRECTED);
+      end
+      if (count_it && !read.check[k] && flips > 0) note(CASE_DATA_FLIP_UNCHECKED);
     end
+    if (count_it && store_padding[read.beat]) note(CASE_PADDING_READ);
     if (count_it && ue) reads_ue++;
     check(hot_rob_rd_ue[bank] === ue, $sformatf(
           "data-store beat %0d check %b: ue %b, expected %b", read.beat, read.check, hot_rob_rd_ue[bank], ue
@@ -1304,11 +1518,27 @@ module tb_hot;
     end
   endtask
 
+  int free_ways[HOT_SETS];
+
+  // Row of a format and D in a set with a free way, small rows aligned to one beat
+  function automatic row_s row_with_free_way(int fmt, int dim);
+    row_s row;
+    do begin
+      row = random_row();
+      row.fmt = fmt;
+      row.dim = dim;
+      if (dim == 16) row.addr = row.addr / 64 * 64;
+    end while (free_ways[set_of(row.addr)] == 0);
+    free_ways[set_of(row.addr)]--;
+    return row;
+  endfunction
+
   // A full set and a full data store
   task automatic test_full();
     row_s rows[$];
     row_s big;
     int set;
+    int planned;
     phase = "full";
     $display("hot: full set and full data store");
     set = $urandom_range(HOT_SETS - 1);
@@ -1329,21 +1559,32 @@ module tb_hot;
     queue_lookups(rows);
     run_lookups();
 
-    // Fill the data store with large rows, then a small one that still fits
+    // Fill the data store to two beats short with large rows and rows of
+    // two beats, then a large row that does not fit, a small one that fills
+    // the store and a small one that does not fit. Every row gets a set with
+    // a free way, so only the room can fail them.
     rows.delete();
-    for (int i = 0; i < HOT_BEATS / 16 + 4; i++) begin
-      big = random_row();
-      big.fmt = 0;
-      big.dim = D_MAX;
+    for (int s = 0; s < HOT_SETS; s++) begin
+      free_ways[s] = 0;
+      for (int w = 0; w < HOT_WAYS; w++) free_ways[s] += !ways[s][w].valid;
+    end
+    planned = fill;
+    forever begin
+      big = row_with_free_way(0, D_MAX);
+      if (planned + row_span(big) > HOT_BEATS - 2) break;
+      planned += row_span(big);
       rows.push_back(big);
     end
-    for (int i = 0; i < 3; i++) begin
-      big = random_row();
-      big.fmt = 6;
-      big.dim = 16;
-      big.addr = big.addr / 64 * 64;
-      rows.push_back(big);
+    while (planned < HOT_BEATS - 2) begin
+      rows.push_back(row_with_free_way(6, 16));
+      planned += 2;
     end
+    rows.push_back(row_with_free_way(0, D_MAX));
+    rows.push_back(row_with_free_way(6, 16));
+    rows.push_back(row_with_free_way(6, 16));
+
+    // Repeat entries so that the list takes more than one control read
+    while (rows.size() <= 4 * CTRL_MAX_BEATS) rows.push_back(rows[$urandom_range(rows.size() - 1)]);
     run_job(HOT_JOB_PIN, rows);
     queue_lookups(rows);
     run_lookups();
@@ -1393,11 +1634,30 @@ module tb_hot;
     run_job(HOT_JOB_UNPIN_ALL, rows);
     queue_lookups(pinned);
     run_lookups();
+
+    // Every entry check once, then unpin entries that differ only in format or D
+    rows.delete();
+    for (int kind = 0; kind < 6; kind++) rows.push_back(bad_entry(kind));
+    rows.push_back(random_row());
+    run_job(HOT_JOB_PIN, rows);
+    pinned.delete();
+    pinned.push_back(rows[$]);
+    rows.delete();
+    rows.push_back(pinned[0]);
+    rows[0].fmt = (rows[0].fmt + 1 + $urandom_range(5)) % 7;
+    rows.push_back(pinned[0]);
+    rows[1].dim = (pinned[0].dim < D_MAX) ? pinned[0].dim + 16 : pinned[0].dim - 16;
+    run_job(HOT_JOB_UNPIN, rows);
+    queue_lookups(pinned);
+    run_lookups();
+    check_counters("after near unpin entries");
+    run_job(HOT_JOB_UNPIN_ALL, rows);
   endtask
 
   // Tag flips: parity miss, a moved first beat, and a flip past the entry
   task automatic test_tag_inject();
     row_s rows[$];
+    row_s beside[$];
     row_s row;
     phase = "tag inject";
     $display("hot: tag injection");
@@ -1409,6 +1669,14 @@ module tb_hot;
     queue_lookups(rows);
     run_lookups();
     check_counters("after single tag flip");
+
+    // A row of the same set hits beside the bad way
+    beside.push_back(random_row(set_of(row.addr)));
+    run_job(HOT_JOB_PIN, beside);
+    queue_lookups(beside);
+    queue_lookups(rows);
+    run_lookups();
+    check_counters("after a hit beside a parity error");
 
     // Unpin matches without parity, so the entry goes
     run_job(HOT_JOB_UNPIN, rows);
@@ -1668,6 +1936,7 @@ module tb_hot;
     run_job(HOT_JOB_PIN, rows, 0, 24);
 
     // Reset, then look a pinned row up in the first cycle out of reset
+    if (job_active && bursts.size() > 0) note(CASE_RESET_MID_PIN);
     rst_n = 1'b0;
     cmd_hot_job_valid = 1'b0;
     idx_hot_row_valid = 1'b0;
@@ -1744,6 +2013,7 @@ module tb_hot;
              ends_seen, reads_seen, lookups_out, hits_out, reads_done, reads_ue, reads_corrected,
              hold_count, interleaved, stalls, cycle);
     check(expect_q.size() == 0, "row requests still expected at the end");
+    report_cases();
     if (errors == 0) $display("PASS hot");
     else $display("FAIL hot: %0d errors", errors);
     $finish;
