@@ -181,6 +181,7 @@ module tb_hot;
     CASE_DATA_FLIP_TWO,
     CASE_DATA_FLIP_PADDED_ROW,
     CASE_FLIP_BEYOND_ITEM,
+    CASE_FLIP_SAME_BIT,
     CASE_INJECT_RESERVED,
     CASE_CLEAR_WHILE_COUNTING,
     CASE_LOOKUP_FIRST_READY,
@@ -443,7 +444,7 @@ module tb_hot;
     logic [CODEWORD_W-1:0] mask;
     mask = '0;
     if (int'(inject.bit0) < width) mask[inject.bit0] = 1'b1;
-    if (inject.two && int'(inject.bit1) < width) mask[inject.bit1] ^= 1'b1;
+    if (inject.two && int'(inject.bit1) < width) mask[inject.bit1] = 1'b1;
     return mask;
   endfunction
 
@@ -485,12 +486,13 @@ module tb_hot;
     if (row.dim % 16 != 0) note(CASE_INVALID_DIM_STEP);
   endfunction
 
-  function automatic void note_flip(int flips, case_e one, case_e two);
-    case (flips)
+  function automatic void note_flip(int width, case_e one, case_e two);
+    case (flip_count(width))
       0: note(CASE_FLIP_BEYOND_ITEM);
       1: note(one);
       default: note(two);
     endcase
+    if (inject.two && inject.bit0 == inject.bit1 && int'(inject.bit0) < width) note(CASE_FLIP_SAME_BIT);
   endfunction
 
   function automatic bit same_row(row_s a, row_s b);
@@ -646,18 +648,18 @@ module tb_hot;
         if (arm && inject.target == HOT_INJ_TAG && tag_flip_used == 0) begin
           ways[set][way].tag ^= inject_mask(TAG_W)[TAG_W-1:0];
           tag_flip_used = 1;
-          note_flip(flip_count(TAG_W), CASE_TAG_FLIP_ONE, CASE_TAG_FLIP_TWO);
+          note_flip(TAG_W, CASE_TAG_FLIP_ONE, CASE_TAG_FLIP_TWO);
         end
         if (arm && inject.target == HOT_INJ_SIDE && side_flip_used == 0 && quantized(row.fmt)) begin
           ways[set][way].side_flips = $countones(inject_mask(CODEWORD_W));
           side_flip_used = 1;
-          note_flip(flip_count(CODEWORD_W), CASE_SIDE_FLIP_ONE, CASE_SIDE_FLIP_TWO);
+          note_flip(CODEWORD_W, CASE_SIDE_FLIP_ONE, CASE_SIDE_FLIP_TWO);
         end
         if (arm && inject.target == HOT_INJ_DATA && !data_flip_pending && expect_done == 0) begin
           data_flip_pending = 1;
           data_flip_first_beat = first;
           data_flip_line0 = line0;
-          note_flip(flip_count(CODEWORD_W), CASE_DATA_FLIP_ONE, CASE_DATA_FLIP_TWO);
+          note_flip(CODEWORD_W, CASE_DATA_FLIP_ONE, CASE_DATA_FLIP_TWO);
           if (row_beats(row) % 2 != 0) note(CASE_DATA_FLIP_PADDED_ROW);
         end
       end
@@ -1725,16 +1727,19 @@ module tb_hot;
     row_s row;
     phase = "side inject";
     $display("hot: scale and bias injection");
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < 5; n++) begin
+      int position;
       row = random_row();
       row.fmt = 3 + n % 2;
       rows.delete();
       rows.push_back(row);
+      position = $urandom_range(71);
       case (n)
         0: arm_inject(HOT_INJ_SIDE, $urandom_range(63), 0, 1'b0);
         1: arm_inject(HOT_INJ_SIDE, 64 + $urandom_range(7), 0, 1'b0);
         2: arm_inject(HOT_INJ_SIDE, $urandom_range(31), 32 + $urandom_range(39), 1'b1);
-        default: arm_inject(HOT_INJ_SIDE, 64, 71, 1'b1);
+        3: arm_inject(HOT_INJ_SIDE, 64, 71, 1'b1);
+        default: arm_inject(HOT_INJ_SIDE, position, position, 1'b1);
       endcase
       run_job(HOT_JOB_PIN, rows);
       queue_lookups(rows);
@@ -1752,16 +1757,19 @@ module tb_hot;
     row_s row;
     phase = "data inject";
     $display("hot: data injection");
-    for (int n = 0; n < 6; n++) begin
+    for (int n = 0; n < 7; n++) begin
+      int position;
       row = random_row();
       row.addr = (row.addr / 4096) * 4096 + 64 * $urandom_range(40) + 16 * $urandom_range(3);
       row.dim = 16 * $urandom_range((D_MAX > 64 ? 64 : D_MAX) / 16, 1);
       rows.delete();
       rows.push_back(row);
-      case (n % 3)
-        0: arm_inject(HOT_INJ_DATA, $urandom_range(71), 0, 1'b0, $urandom_range(7));
-        1: arm_inject(HOT_INJ_DATA, $urandom_range(63), 64 + $urandom_range(7), 1'b1, $urandom_range(7));
-        default: arm_inject(HOT_INJ_DATA, $urandom_range(30), 31 + $urandom_range(32), 1'b1, n % 8);
+      position = $urandom_range(71);
+      case (n)
+        0, 3: arm_inject(HOT_INJ_DATA, $urandom_range(71), 0, 1'b0, $urandom_range(7));
+        1, 4: arm_inject(HOT_INJ_DATA, $urandom_range(63), 64 + $urandom_range(7), 1'b1, $urandom_range(7));
+        2, 5: arm_inject(HOT_INJ_DATA, $urandom_range(30), 31 + $urandom_range(32), 1'b1, n % 8);
+        default: arm_inject(HOT_INJ_DATA, position, position, 1'b1, $urandom_range(7));
       endcase
       run_job(HOT_JOB_PIN, rows);
       read_all_rows(0);
