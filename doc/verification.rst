@@ -1054,6 +1054,165 @@ gather job with hits is checked as usual, which checks the hit's copy
 against the memory it was taken from. The model test runs one such job and
 leaves out the one after a patch.
 
+Unit test
+---------
+
+``make test-hot`` runs ``fsh_hot`` alone, with its checker bound, against a
+model of the cache kept in the testbench. The model holds the ways of every
+set, the copy of every pinned row with its flipped codewords, the armed
+injection and the seven counters, and takes each pin or unpin job as a
+whole when it is offered, as the model rules above describe. A memory
+responder answers the control reads with random latency, interleaves the
+beats of different reads, holds some bursts back for hundreds of cycles and
+sends beats of other requesters in between. The testbench compares every
+looked-up request, every job end, every control read, every data-store read
+and every counter with the model.
+
+======================  ==================================================
+Step                    Contents
+======================  ==================================================
+reset                   random state, a lookup in the first cycle that the
+                        unit takes
+odd rows                rows of an odd beat count, padding read back
+formats                 every format at every 16-byte offset
+duplicates              a row twice adjacent, twice far apart, and after a
+                        failing first copy
+failed way              a failed row across 4 KB with its second burst held
+                        back, and a list whose second burst comes late
+full                    a set filled past its ways, an unpin and a pin that
+                        takes the freed way, then the data store filled to
+                        two beats short, a row that does not fit, a row
+                        that fills it exactly and one more that does not, in
+                        a list longer than one control read
+entry errors            bad entries and list beat errors in pin and unpin
+                        lists, every entry check once, and unpin entries that
+                        differ from a pinned row only in format or D
+tag inject              one flip, a hit beside the bad way, two flips that
+                        move the first beat, the parity bit alone, a bit
+                        beyond the entry and the reserved target
+side inject             one and two flips in data and check bits, and a flip
+                        with both positions equal
+data inject             one and two flips, in and out of the row's elements,
+                        read with element masks, all codewords and random
+                        masks, and a flip with both positions equal
+clear                   clears held while the counters would count
+stream                  one request a cycle with the issuer always ready
+random                  60 rounds of pin, unpin and unpin-all jobs with bad
+                        entries, list and row read errors and held bursts,
+                        then lookups and reads
+reset mid-pin           a reset with reads of a pin job outstanding
+======================  ==================================================
+
+The test runs on three builds with fixed seeds.
+
+=========  ========  ========  =========  =======  =====
+Build      Sets      Ways      Beats      D_MAX    Seeds
+=========  ========  ========  =========  =======  =====
+default    256       4         1,024      256      1, 2
+small      128       4         512        64       3
+mid        64        2         256        128      4
+=========  ========  ========  =========  =======  =====
+
+Scenario counts
+~~~~~~~~~~~~~~~
+
+The testbench counts the scenarios below as the model decides them, prints
+every count at the end of a run, and fails the run when a count is zero on a
+build where the scenario can occur. Only ``CASE_PIN_OVER_16_BEATS`` cannot
+occur on every build. Only an FP32 row of D = 256 that does not start at a
+beat boundary takes more than 16 beats, so the small and mid builds
+(``D_MAX`` 64 and 128) report it as impossible instead of failing.
+
+==============================  ==============================================
+Count                           Scenario
+==============================  ==============================================
+``CASE_LOOKUP_OFF``             request without the lookup flag, passed on
+``CASE_LOOKUP_POISONED``        poisoned request, passed on without a lookup
+``CASE_HIT_FP32`` to            hit of a row of the format, one count per
+``CASE_HIT_E5M2``               format
+``CASE_MISS``                   lookup that finds no matching way
+``CASE_MISS_NEAR``              miss beside a valid way with the same address
+                                and another format or D
+``CASE_TAG_PARITY_MISS``        lookup that misses and finds a way with bad
+                                parity
+``CASE_TAG_PARITY_BESIDE_HIT``  lookup that hits and also finds a way with bad
+                                parity
+``CASE_SIDE_CORRECTED``,        hit whose scale and bias codeword has one or
+``CASE_SIDE_UNCORRECTED``       two flipped bits
+``CASE_DATA_CORRECTED``,        checked data codeword read with one or two
+``CASE_DATA_UNCORRECTED``       flipped bits
+``CASE_DATA_FLIP_UNCHECKED``    flipped data codeword read without its check
+``CASE_PADDING_READ``           read of a padding beat
+``CASE_PIN_NEW``                entry pinned
+``CASE_PIN_ODD_BEATS``          pinned row with a padding beat
+``CASE_PIN_ACROSS_4K``          pinned row that crosses a 4 KB boundary
+``CASE_PIN_OVER_16_BEATS``      pinned row of more than 16 beats
+``CASE_STORE_EXACTLY_FULL``     pin that moves the fill pointer to
+                                ``HOT_BEATS``
+``CASE_WAY_AFTER_UNPIN``        pin that takes a way an unpin freed
+``CASE_WAY_AFTER_FAILURE``      pin that takes a way a failed row freed
+``CASE_DUP_ADJACENT``           duplicate of the entry just before it
+``CASE_DUP_EARLIER_JOB``        duplicate of a row pinned by an earlier job
+``CASE_DUP_SAME_JOB``           duplicate of a row pinned earlier in the job
+``CASE_DUP_FAILED``             duplicate of a row whose read failed earlier
+                                in the job
+``CASE_FULL_NO_WAY``            ``HOT_FULL`` because the set has no free way
+``CASE_FULL_NO_ROOM``           ``HOT_FULL`` with a free way but no room
+``CASE_INVALID_UNALIGNED``,     ``DESC_INVALID`` pin entry by address
+``CASE_INVALID_HIGH_ADDR``      alignment and by address range
+``CASE_INVALID_FORMAT``         ``DESC_INVALID`` pin entry by format
+``CASE_INVALID_DIM_RANGE``,     ``DESC_INVALID`` pin entry by D out of range
+``CASE_INVALID_DIM_STEP``       and by D not a multiple of 16
+``CASE_ROW_RD_ERR``             ``RD_ERR`` on the row read of an entry
+``CASE_ROW_RD_ERR_SPLIT``       ``RD_ERR`` on a row read of more than one
+                                burst
+``CASE_LIST_RD_ERR_PIN``        ``RD_ERR`` on a list beat of a pin job
+``CASE_LIST_ACROSS_4K``         list that crosses a 4 KB boundary
+``CASE_LIST_OVER_16_BEATS``     list of more than 16 beats
+``CASE_UNPIN_CLEARS``           unpin entry that clears a way
+``CASE_UNPIN_NOT_PINNED``       unpin entry of a row that is not pinned
+``CASE_UNPIN_NEAR``             unpin entry that differs from a pinned row
+                                only in format or D
+``CASE_UNPIN_INVALID``          ``DESC_INVALID`` entry of an unpin list
+``CASE_LIST_RD_ERR_UNPIN``      ``RD_ERR`` on a list beat of an unpin job
+``CASE_UNPIN_ALL``              unpin-all job
+``CASE_TAG_FLIP_ONE``,          flip of one or two bits applied to an entry
+``CASE_TAG_FLIP_TWO``
+``CASE_SIDE_FLIP_ONE``,         flip of one or two bits applied to a scale and
+``CASE_SIDE_FLIP_TWO``          bias codeword
+``CASE_DATA_FLIP_ONE``,         flip of one or two bits applied to a data
+``CASE_DATA_FLIP_TWO``          codeword
+``CASE_DATA_FLIP_PADDED_ROW``   data flip into a row with a padding beat
+``CASE_FLIP_BEYOND_ITEM``       flip applied at a position beyond the item
+``CASE_FLIP_SAME_BIT``          flip with two equal positions
+``CASE_INJECT_RESERVED``        pin job with target 3 armed
+``CASE_CLEAR_WHILE_COUNTING``   lookup while a counter clear is held
+``CASE_LOOKUP_FIRST_READY``     lookup in the first cycle the unit takes one
+                                after reset
+``CASE_RESET_MID_PIN``          reset with reads of a pin job outstanding
+==============================  ==============================================
+
+Some events of the specification have no count, because they cannot
+occur in the unit test. A rejected pin or unpin job (``batch`` zero or a
+bad list address) and a ``HOT_INJECT`` write in the cycle of its flip are
+handled by the command processor and never reach ``fsh_hot``. A clearable
+counter needs 2^32 increments to saturate, which no run of the unit test
+reaches.
+
+=======  ====  ======  ========
+Build    Seed  Cycles  Run time
+=======  ====  ======  ========
+default  1     27,555  0.95 s
+default  2     26,294  0.86 s
+small    3     24,966  0.64 s
+mid      4     24,720  0.42 s
+=======  ====  ======  ========
+
+The cycles are those that ``make test-hot`` prints at the end of each run,
+and the run times are the median wall-clock seconds of three runs of each
+simulation on a shared machine. The Verilator build of each testbench takes
+minutes and dominates the time of the target.
+
 Measured coverage
 =================
 

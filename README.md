@@ -325,7 +325,7 @@ the dequantizer test was added, took 4,031 s (67 minutes).
 | `test-cmd` | registers, ring, descriptor checks, jobs in flight, completion queue full, exact start stamps, stop and idle, reset in mid-traffic |
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
 | `test-rob` | issuer and reorder buffer: out-of-order interleaved return on both ports, 4 KB splits, errors, admission rules, shared control IDs |
-| `test-hot` | the hot-row cache alone against its own model of the cache state: lookups, pin and unpin jobs, duplicates, full sets and store, list and row read errors, the data-store read port, ECC and parity injection, counters, reset in mid-pin, on three builds |
+| `test-hot` | the hot-row cache alone against its own model of the cache state: lookups, pin and unpin jobs, duplicates, full sets and store, list and row read errors, the data-store read port, ECC and parity injection, counters, reset in mid-pin, on three builds, failing when a scenario that the build can reach is never reached |
 | `test-rob_gather` | release rate at BF16 D = 128, 32 rows a bag, 180 to 220 cycles of latency, out-of-order return, 10% AR stalls (target 0.90) |
 | `test-deq` | dequantizer alone against NumPy: every INT8 code on every lane under 20,000 (scale, bias) pairs in CI and 200,000 at full size, every INT4 code on every lane, every FP16 and BF16 code, every FP8 E4M3 and E5M2 code on every lane at every 16-byte alignment against ml-dtypes, FP32 special values, random enable stalls and a reset in mid-run |
 | `test-pool` | dequantizer and pooling unit: interleaving at every D from 16 to 256, every format and mode, empty and poisoned bags, enable stalls, and the two-lane layout build on one seed |
