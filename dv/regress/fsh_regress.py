@@ -268,6 +268,33 @@ def coverage(args, runs, build):
     return counts
 
 
+def job_kinds(args, runs, build):
+    """Jobs of each kind in the cases of a build, and the gathers that the model gives cache
+    hits, counted from the generator's summaries."""
+    counts = {"gather": 0, "gathers with hits": 0, "pin": 0, "unpin": 0, "unpin_all": 0,
+              "unreadable descriptors": 0, "unparsed lines": 0}
+    for run in runs:
+        try:
+            with open(os.path.join(args.dir, build, run.name, "summary.txt")) as f:
+                lines = f.read().splitlines()
+        except OSError:
+            continue
+        for line in lines:
+            words = line.split()
+            if len(words) < 5:
+                counts["unparsed lines"] += 1
+            elif words[4] == "B" and "hits" in words[:-1]:
+                counts["gather"] += 1
+                counts["gathers with hits"] += int(int(words[words.index("hits") + 1]) > 0)
+            elif words[4] in ("pin", "unpin", "unpin_all"):
+                counts[words[4]] += 1
+            elif words[4] == "descriptor":
+                counts["unreadable descriptors"] += 1
+            else:
+                counts["unparsed lines"] += 1
+    return counts
+
+
 def tree_state():
     try:
         head = subprocess.run(["git", "-C", ROOT, "rev-parse", "--short", "HEAD"], capture_output=True, text=True,
@@ -335,6 +362,10 @@ def main():
     for build in args.builds:
         counts = coverage(args, [r for r in done if r.build == build and r.kind == "random"], build)
         say(f"regress: {build} random cases held " + ", ".join(f"{name} {counts[name]}" for name in sorted(counts)))
+    for build in args.builds:
+        for kind in ("random", "directed"):
+            counts = job_kinds(args, [r for r in done if r.build == build and r.kind == kind], build)
+            say(f"regress: {build} {kind} cases held " + ", ".join(f"{name} {counts[name]}" for name in counts))
     say(f"regress: {'build':8} {'kind':9} {'jobs':>6} {'matched':>8} {'share':>8}")
     below = []
     for build in args.builds:
