@@ -38,7 +38,7 @@ the design as it stands.
        with a common enable, so spacing at release is spacing at the adders.
      - Spacing assertion ``a_spacing`` in the pooling checker in every
        top-level run, ``test-rob_gather`` (0.969 pieces a cycle), and
-       ``make measure-gather`` (0.991 of 128 bytes a cycle into the
+       ``make measure-gather`` (0.984 of 128 bytes a cycle into the
        pooling unit, target 0.90).
      - passes
    * - F = 2 after reset: the first tile reads features 2 to 15 that no

@@ -342,10 +342,19 @@ not been done yet, so the items below are open.
        lookups to pinned rows, at least 90% of 128 bytes a cycle into
        pooling) has no measurement run yet, and neither has the peak
        row-table occupancy it asks for.
-   * - Bit-exact share not measured again with pin jobs
-     - ``make regress`` draws pin and unpin jobs but has not been run over a
-       seed range on the sources with the cache. CI runs its seeds of
-       ``test-top`` and every directed case bit for bit.
+   * - The bit-exact share with pin jobs rests on eight seeds
+     - ``make regress REGRESS_SEEDS=401-408`` gave 814 of 814 jobs bit-exact
+       on the sources with the cache. Seven of the eight seeds drew pin and
+       unpin jobs, 32 on each build. The mid build runs no directed cache
+       case, so its pin jobs come from random cases alone. Random seeds that
+       check ``STOP``, fill the completion queue or flip scratchpad bits get
+       no pin jobs.
+   * - Gather without lookups is slower with the cache
+     - ``make measure-gather`` gives 0.984 of 128 bytes a cycle into the
+       pooling unit and 0.986 at the read ports, where the sources before
+       the cache gave 0.991 and 0.987. The run ends 181 cycles later
+       (10,228 against 10,047 cycles). The target of 0.90 is still met, and
+       the cause is not known.
    * - ``fsh_hot`` not synthesized or laid out, changed units not redone
      - No ``make synth`` or layout run has been made of ``fsh_hot``. The
        cache changed the RTL of ``fsh_cmd``, ``fsh_issue``, ``fsh_idx_row``,

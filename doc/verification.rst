@@ -754,11 +754,13 @@ no figure. An FP8 piece carries 64 bytes, so one piece a cycle gives 0.5 of
 Rows                        Into the pooling  At the read       Target
                             unit              ports
 ==========================  ================  ================  =============
-BF16, D = 128               0.991             0.987             0.90
+BF16, D = 128               0.984             0.986             0.90
 FP8 E4M3, D = 256           0.498             0.498             none
 ==========================  ================  ================  =============
 
-The figures are in units of 128 bytes a cycle, from ``make measure-gather``.
+The figures are in units of 128 bytes a cycle, from ``make measure-gather``
+on the sources with the pinned hot-row cache. Neither run looks up the
+cache. Before the cache the BF16 run gave 0.991 and 0.987.
 The FP8 run delivered 16,448 pieces into the pooling unit, about one a
 cycle.
 
@@ -967,7 +969,9 @@ gathers in ten set ``flags[6]``. On seeds 1 to 30 of all three builds, with
 and without scenarios, the generator wrote 381 pin and unpin jobs, some of
 them rejected. Their entries were taken without error 3,008 times, as
 duplicates 580 times, and failed with ``DESC_INVALID`` 28 times, ``RD_ERR``
-36 times and ``HOT_FULL`` 73 times.
+36 times and ``HOT_FULL`` 73 times. The summary of ``make regress`` counts
+the pin, unpin-list and unpin-all jobs of each build and the gathers that
+the model gives cache hits, for the random and the directed cases apart.
 
 Cover points
 ------------
