@@ -73,6 +73,7 @@ module fsh_spad
   localparam int DEPTH = F_MAX * FEAT_CHUNKS;
   localparam int RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int LANE_W = $clog2(ARRAY_N);
+  localparam int FEAT_IDX_W = $clog2(F_MAX);
   localparam int ECC_W = 32;
 
   if (!(ARRAY_N inside {2, 8, 16})) begin : g_array_check
@@ -120,14 +121,18 @@ module fsh_spad
   logic [SLOTS-1:0][FEAT_CNT_W-1:0] slot_done_q;
   logic [SLOTS-1:0] slot_final_q;
   sstat_t slot_stat_q[SLOTS];
+  logic [SLOTS-1:0][F_MAX-1:0] slot_poison_q;
   logic wr_slot;
+  logic [FEAT_IDX_W-1:0] wr_feature;
   logic wr_completing;
   logic wr_accept;
+  logic wr_poisoned;
   logic gate_open;
   logic start_fire;
   sstat_t wr_stat;
 
   assign wr_slot = pool_spad_vec.meta.serial[0];
+  assign wr_feature = pool_spad_vec.feature[FEAT_IDX_W-1:0];
   assign wr_completing = pool_spad_vec.last_chunk && slot_final_q[wr_slot];
   assign gate_open = ia_spad_start_ready && flat_spad_slot_free;
 
@@ -136,11 +141,16 @@ module fsh_spad
   assign spad_pool_ready = spad_live_q && (!wr_completing || gate_open);
   assign wr_accept = pool_spad_valid && spad_pool_ready;
   assign start_fire = wr_accept && wr_completing;
+
+  // Count a vector as poisoned when any of its chunks was. A cache double
+  // error poisons only the chunk that read it, after earlier chunks may have
+  // been written.
+  assign wr_poisoned = pool_spad_vec.poison || slot_poison_q[wr_slot][wr_feature];
   assign wr_stat = stat_merge(
       slot_stat_q[wr_slot],
       pool_spad_vec.feature,
       pool_spad_vec.err,
-      pool_spad_vec.poison && pool_spad_vec.last_chunk
+      wr_poisoned && pool_spad_vec.last_chunk
   );
 
   assign spad_ia_start_valid = start_fire;
@@ -176,6 +186,15 @@ module fsh_spad
               slot_done_q[wr_slot] + FEAT_CNT_W'(1) == FEAT_CNT_W'(pool_spad_vec.meta.last_feature);
         end
       end
+    end
+  end
+
+  // Hold the poison of vectors whose last chunk is still to come
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_poison_q <= '0;
+    end else if (wr_accept) begin
+      slot_poison_q[wr_slot][wr_feature] <= wr_poisoned && !pool_spad_vec.last_chunk;
     end
   end
 

@@ -172,9 +172,19 @@ Field                  Value
 ``first_err``          code of the lowest feature with an error, lowest code at
                        that feature, ``ERR_NONE`` without errors
 ``first_feature``      that feature, 0 without errors
-``poisoned``           vectors written with ``poison`` set (counted on the last
-                       chunk)
+``poisoned``           vectors with ``poison`` set on any of their chunks,
+                       counted once on the last chunk
 =====================  ========================================================
+
+A vector can be poisoned on a chunk before its last, for example when a
+pinned row of the hot-row cache has a double error in a codeword of that
+chunk, and its earlier chunks may already be written. The scratchpad
+therefore keeps a poison flag for every feature of each slot. A poisoned
+chunk that is not the vector's last sets the flag, and the last chunk counts
+the vector when it or the flag is poisoned and clears the flag. The flags are
+all clear again when the sample starts. The chunks written before the poison
+keep their finite values in the banks. No output shows them, because every
+pair that reads a vector also reads its NaN chunk and is NaN.
 
 Slot counters
 -------------
@@ -216,8 +226,9 @@ The bound checker ``fsh_spad_chk`` asserts that pooling writes only a slot
 its sample owns and never the slot being read, that a read targets only a
 started slot and never meets a write in the same slot, that chunks of a
 vector arrive in order and each vector once, that samples start only through
-the open gate, that releases follow start order, and that the counters only
-grow or clear.
+the open gate, that no poison flag other than the completing vector's is set
+when a sample starts, that releases follow start order, and that the counters
+only grow or clear.
 
 The unit test (``make test-spad``) runs four builds side by side:
 N = 16 with ``D_MAX`` = 256 and ``F_MAX`` = 64, N = 8 with ``D_MAX`` = 192
@@ -227,8 +238,10 @@ whose elements that are not kept must read as zero. Its
 reference model keeps the BF16 values written and the injected flips of
 every sample. The testbench writes the features of each sample in random
 order with random stalls and partial chunks, and it moves the gate levels
-through phases. The reads follow the array's pattern with random lane masks.
-Responses, ready, start tokens, both slot counters, the injection pulse and
+through phases. Half of the poisoned vectors with more than one chunk carry
+``poison`` and their error code on a random set of chunks only, and the run
+fails unless some of them have a clean last chunk. The reads follow the
+array's pattern with random lane masks. Responses, ready, start tokens, both slot counters, the injection pulse and
 the ECC counters are checked against the model. The first two samples have
 F = 2 and F = 17 and start from random RAM contents, and the counters must
 stay at zero through them. The counters are then preset close to the top

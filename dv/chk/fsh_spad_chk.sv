@@ -33,7 +33,8 @@ module fsh_spad_chk
     input logic  [           31:0] spad_cmd_ecc_uncorrected,
     input logic  [            1:0] cmd_spad_ecc_clear,
     input logic                    wr_valid_s1,
-    input logic                    wr_slot_s1
+    input logic                    wr_slot_s1,
+    input logic  [1:0][F_MAX-1:0]  slot_poison_q
 );
 
   localparam int SLOTS = 2;
@@ -234,6 +235,12 @@ module fsh_spad_chk
   c_spad_both_slots_busy :
   cover property (wr_accept && started_q[!wr_slot]);
 
+  // Leave no vector's poison flag behind when its sample starts
+  a_poison_cleared :
+  assert property (spad_ia_start_valid && int'(pool_spad_vec.feature) < F_MAX |->
+      (slot_poison_q[wr_slot] & ~(F_MAX'(1) << pool_spad_vec.feature)) == '0)
+  else $error("fsh_spad_chk: poison flag left in slot %0d at sample start", wr_slot);
+
   c_spad_gate_held_flat :
   cover property (pool_spad_valid && !spad_pool_ready && !flat_spad_slot_free);
 
@@ -279,5 +286,6 @@ bind fsh_spad fsh_spad_chk #(
     .spad_cmd_ecc_uncorrected(spad_cmd_ecc_uncorrected),
     .cmd_spad_ecc_clear      (cmd_spad_ecc_clear),
     .wr_valid_s1             (wr_valid_s1),
-    .wr_slot_s1              (wr_ctl_s1.slot)
+    .wr_slot_s1              (wr_ctl_s1.slot),
+    .slot_poison_q           (slot_poison_q)
 );

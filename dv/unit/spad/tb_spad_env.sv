@@ -39,6 +39,7 @@ module tb_spad_env
     int chunks;
     smeta_t meta;
     logic poison[F_MAX];
+    logic chunk_poison[F_MAX][FEAT_CHUNKS];
     err_e err[F_MAX];
     logic [CHUNK_BITS-1:0] data[F_MAX][FEAT_CHUNKS];
     logic [CODEWORD_W-1:0] flip[F_MAX][FEAT_CHUNKS];
@@ -169,6 +170,7 @@ module tb_spad_env
   int corrected_reads;
   int clears;
   int start_to_read_min;
+  int clean_last_poisoned;
 
   function automatic void error(string message);
     errors++;
@@ -209,6 +211,19 @@ module tb_spad_env
       for (int c = 0; c < FEAT_CHUNKS; c++) begin
         for (int w = 0; w < CHUNK_BITS / 32; w++) s.data[f][c][w*32+:32] = $urandom;
         s.flip[f][c] = '0;
+        s.chunk_poison[f][c] = s.poison[f];
+      end
+
+      // Poison one chunk or a random set of chunks, as a cache double error does
+      if (s.poison[f] && s.chunks > 1 && pick(2) == 0) begin
+        logic any;
+        any = 1'b0;
+        for (int c = 0; c < s.chunks; c++) begin
+          s.chunk_poison[f][c] = pick(3) == 0;
+          any |= s.chunk_poison[f][c];
+        end
+        if (!any) s.chunk_poison[f][pick(s.chunks)] = 1'b1;
+        if (!s.chunk_poison[f][s.chunks-1]) clean_last_poisoned++;
       end
     end
 
@@ -295,8 +310,8 @@ module tb_spad_env
     v.feature = FEAT_W'(o.feature);
     v.chunk = CHUNK_W'(o.chunk);
     v.last_chunk = o.chunk == s.chunks - 1;
-    v.poison = s.poison[o.feature];
-    v.err = s.err[o.feature];
+    v.poison = s.chunk_poison[o.feature][o.chunk];
+    v.err = (s.poison[o.feature] && !v.poison) ? ERR_NONE : s.err[o.feature];
     v.data = s.data[o.feature][o.chunk];
     return v;
   endfunction
@@ -619,6 +634,7 @@ module tb_spad_env
     reader_active = 1'b0;
     initial_check_done = 1'b0;
     start_to_read_min = 1000;
+    clean_last_poisoned = 0;
     preset_release = 1'b0;
     saturated = '0;
 
@@ -703,9 +719,11 @@ module tb_spad_env
              corrected_reads, ue_lanes, clears);
     $display("spad %s: completing write held %0d cycles, first read %0d cycles after its start",
              NAME, completing_held, start_to_read_min);
-    $display("spad %s: counters saturated %b", NAME, saturated);
+    $display("spad %s: counters saturated %b, %0d poisoned vectors with a clean last chunk", NAME,
+             saturated, clean_last_poisoned);
     if (injections_single == 0 || injections_double == 0 || completing_held == 0 ||
-        corrected_reads == 0 || ue_lanes == 0 || clears == 0 || saturated != 2'b11) begin
+        corrected_reads == 0 || ue_lanes == 0 || clears == 0 || saturated != 2'b11 ||
+        clean_last_poisoned == 0) begin
       error("coverage goal missed");
     end
     finished = 1'b1;
