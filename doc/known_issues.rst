@@ -330,13 +330,6 @@ not been done yet, so the items below are open.
 
    * - Item
      - Reason
-   * - A cache double error above D = 64 poisons one chunk, not the bag
-     - The reorder buffer poisons only the piece that read the bad
-       codeword, and pooling keeps poison per 64-lane chunk. At D above 64
-       only that chunk becomes NaN, and the bag counts in ``CQ_POISONED``
-       only when the chunk is the bag's last. ``ECC_UE`` is still reported.
-       The directed cases flip codewords at D up to 64 only, so no test
-       shows it yet. This is a wrong result under an uncorrectable error.
    * - Gather with hits is not measured
      - The architecture's target (small build, BF16 rows at D = 64, 75% of
        lookups to pinned rows, at least 90% of 128 bytes a cycle into

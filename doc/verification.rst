@@ -851,9 +851,13 @@ Where the specification leaves a choice, the model takes the following one.
 * A flip is applied to an item when the item is written. A tag entry is
   written when its entry takes a way, a data beat when its read data
   arrive, and a scale and bias codeword only for INT8 and INT4 rows. With
-  several rows in a pin job the model takes them in list order and beats in
-  beat order, which only a job of one row read in one burst guarantees, so
-  every directed flip uses such a job.
+  several rows in a pin job the model takes them in list order, so every
+  directed flip uses a job of one row. Within the row it takes the row's
+  reads (at most 16 beats, never across 4 KB) in beat order, except that a
+  read with a beat that the testbench holds back comes after the others.
+  A directed flip therefore uses a row read in one burst, or a row split at
+  4 KB whose first read is held back 2,000 cycles, so that the flip lands in
+  the first beat of the second read.
 * Two bit positions that are equal flip one bit, as for ``ECC_INJECT``. A
   flip applied to a position beyond the item's width changes nothing and
   still clears ``ARM``.
@@ -901,7 +905,9 @@ rows.
 Directed cases
 --------------
 
-Every case runs on the default and small builds. The generator stops when
+Every case runs on the default and small builds, and ``hot_ue_wide`` also
+runs on the mid build. A job whose D exceeds a build's ``D_MAX`` is left
+out on that build. The generator stops when
 the model does not give the completions, hit counts, row bursts, entry
 outcomes or cache registers that the case was written for.
 
@@ -948,6 +954,13 @@ Case                     Contents
 ``hot_reset_gather``     a reset once half of the output of gathers with hits is
                          written
 ``hot_stop``             STOP with a gather in flight and a pin job rung behind it
+``hot_ue_wide``          double flips into pinned rows' own codewords: half 1 of an
+                         FP32 chunk at D = 64, chunk 0 and chunk 1 at D = 128
+                         (default and mid builds), chunks 2 and 3 at D = 256
+                         (default build). The bags read the bad row as their
+                         first or last row, or read two bad rows, and later
+                         bags of the same scratchpad slot are clean. Every
+                         poisoned bag must count once in ``CQ_POISONED``
 =======================  ==========================================================
 
 Random cases

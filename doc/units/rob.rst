@@ -163,13 +163,10 @@ are never checked. When ``hot_rob_rd_ue`` is set on a bank that the piece
 read, the piece leaves with ``poison`` set and ``ECC_UE`` merged into its
 error, lowest code first.
 
-Note that the poison is per piece. The pooling unit keeps poison per
-accumulator, that is per chunk, and the scratchpad counts a poisoned bag
-from the flag of its last chunk. A double error in a bag with more than one
-chunk therefore turns only the chunk that holds the piece into NaN, and the
-bag is counted in ``CQ_POISONED`` only when that chunk is the last one.
-The specification asks for the whole bag, so this is an open issue of the
-pooling unit and the scratchpad.
+Note that the poison is per piece, and the pooling unit keeps it per
+chunk. A double error in a bag with more than one chunk therefore reaches
+the scratchpad on the chunk that holds the piece only, and the scratchpad
+counts the bag once as poisoned whichever of its chunks carried it.
 
 Window admission
 ================

@@ -312,7 +312,7 @@ class CaseBuilder:
         self.jobs = []
         self.desc_images = []
         self.pending_write_errors = []
-        self.rd_delay = {}
+        self.rd_delay = self.mem.rd_delay
         self.b_holds = []
         self.flips = {}
         self.hot_injects = {}

@@ -217,12 +217,14 @@ def output_pitch(features, dim, dense_first, out_bf16):
 # Memory image
 
 class Memory:
-    """Sparse beat memory with per-beat read and write error responses."""
+    """Sparse beat memory with per-beat read and write error responses. rd_delay holds the
+    cycles a read of a beat is held back, which only orders the beats of a pinned row."""
 
     def __init__(self):
         self.beats = {}
         self.rd_err = {}
         self.wr_err = {}
+        self.rd_delay = {}
 
     def write(self, addr, data):
         data = bytes(data)
@@ -513,6 +515,18 @@ def row_bursts(addr, size):
     return [(first, (end - first) // BEAT_BYTES)]
 
 
+def pin_bursts(first, beats):
+    """Row reads of a pin job as (first row beat, beats): at most 16 beats, never across 4 KB."""
+    bursts = []
+    k = 0
+    while k < beats:
+        addr = first + k * BEAT_BYTES
+        take = min(16, beats - k, ((addr | 0xFFF) + 1 - addr) // BEAT_BYTES)
+        bursts.append((k, take))
+        k += take
+    return bursts
+
+
 def element_bytes(fmt, dim):
     """Bytes of a row that hold its elements, scale and bias left out."""
     size = row_bytes(fmt, dim)
@@ -691,10 +705,21 @@ class HotCache:
             if source not in mem.beats:
                 raise KeyError(f"read of unmapped beat 0x{source:012x}")
             self.data[start + k] = bytes(mem.beats[source])
-            word = (self.inject >> 20) & 7
-            mask = self.take_flip(HOT_TARGET_DATA, CODEWORD_BITS)
-            if mask:
-                self.data_flip[(start + k, word)] = mask
+
+        # The data flip takes the first beat written from read data. A burst that the memory
+        # holds back returns after the row's other bursts
+        def held(burst):
+            k, take = burst
+            return max(mem.rd_delay.get(first + (k + j) * BEAT_BYTES, 0) for j in range(take))
+
+        for k, take in sorted(pin_bursts(first, beats), key=held):
+            for beat in range(k, k + take):
+                if first + beat * BEAT_BYTES in mem.rd_err:
+                    continue
+                word = (self.inject >> 20) & 7
+                mask = self.take_flip(HOT_TARGET_DATA, CODEWORD_BITS)
+                if mask:
+                    self.data_flip[(start + beat, word)] = mask
         way.side_flip = self.take_flip(HOT_TARGET_SIDE, CODEWORD_BITS) if fmt in (FMT_INT8, FMT_INT4) else 0
         way.failed = failed
         return ERR_RD if failed else 0

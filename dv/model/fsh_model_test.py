@@ -989,6 +989,23 @@ def check_hot_ecc():
     result, hot = one(row(1, 1, 1), "reserved", [3])
     check(hot.inject & fm.HOT_INJECT_ARM and hot.counts["hits"] == 3, "reserved target")
 
+    # A BF16 row of D = 128 split at 4 KB after its second beat. Holding its first read back moves
+    # the flip into chunk 1, and a double error in either chunk makes the whole bag NaN and
+    # counts it once
+    wide = {"tag": 0x9a, "batch": 3, "dim": 128, "hot": True,
+            "tables": [{"format": "bf16", "rows": 4, "page_offset": "0xf80", "bags": [[0], [1, 0], [2]]}]}
+    for held, beat in ((False, 0), (True, 2)):
+        pin = pin_job([row(1, 1, 0)], hot_inject={"target": "data", "bits": [1, 2], "word": 3})
+        if held:
+            pin["row_delays"] = [{"entry": 0, "beat": 0, "cycles": 2000}]
+        builder, results, hot = hot_engine({"jobs": [pin, wide]})
+        start = fm.unpack_hot_tag(hot.ways[fm.hot_set(results[1].tables[0].base, hot.build.hot_sets)][0].tag)[3]
+        pooled = fm.f32_bits(results[1].pooled[:, 1])
+        check(list(hot.data_flip) == [(start + beat, 3)], f"flip with the first read held {held}: {hot.data_flip}")
+        check((pooled[:2] == fm.FP32_QNAN).all() and not (pooled[2] == fm.FP32_QNAN).any()
+              and results[1].completion.poisoned == 2 and hot.counts["uncorrected"] == 2,
+              f"double error in beat {beat}: {results[1].completion}")
+
     # Reset empties the cache and disarms the injection
     builder, results, hot = hot_engine({"jobs": [pin_job([row(1, 1, 1)]), gather]})
     hot.write_inject(0x10005)

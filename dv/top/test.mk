@@ -122,12 +122,12 @@ TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_de
                       ecc_inject stray_after_reset cycle_stamps stop_idle_reset cq_full_reset
 TOP_DIRECTED_FP8   := fp8_specials fp8_nan_review fp8_4k_rows fp8_code7 fp8_all_formats
 TOP_DIRECTED_HOT   := hot_pin_mixed hot_odd_beats hot_neighbour_ue hot_dup hot_ring hot_4k_fail hot_inject \
-                      hot_stale hot_full hot_reset hot_reset_gather hot_stop
+                      hot_stale hot_full hot_reset hot_reset_gather hot_stop hot_ue_wide
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
                         f_not_multiple_n16 latency_every_f_n16 $(TOP_DIRECTED_FP8) $(TOP_DIRECTED_HOT)
 TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8 $(TOP_DIRECTED_FP8) \
                         $(TOP_DIRECTED_HOT)
-TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8)
+TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8) hot_ue_wide
 TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
 
 # Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label
