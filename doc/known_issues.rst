@@ -336,12 +336,12 @@ not been done yet, so the items below are open.
        pooling) has no measurement run yet, and neither has the peak
        row-table occupancy it asks for.
    * - The bit-exact share with pin jobs rests on eight seeds
-     - ``make regress REGRESS_SEEDS=401-408`` gave 814 of 814 jobs bit-exact
+     - ``make regress REGRESS_SEEDS=401-408`` gave 832 of 832 jobs bit-exact
        on the sources with the cache. Seven of the eight seeds drew pin and
-       unpin jobs, 32 on each build. The mid build runs no directed cache
-       case, so its pin jobs come from random cases alone. Random seeds that
-       check ``STOP``, fill the completion queue or flip scratchpad bits get
-       no pin jobs.
+       unpin jobs, 32 on each build. The mid build's only directed cache
+       case is ``hot_ue_wide``, so its pin and unpin jobs come mostly from
+       random cases. Random seeds that check ``STOP``, fill the completion
+       queue or flip scratchpad bits get no pin jobs.
    * - Gather without lookups is slower with the cache
      - ``make measure-gather`` gives 0.984 of 128 bytes a cycle into the
        pooling unit and 0.986 at the read ports, where the sources before

@@ -73,10 +73,10 @@ hang.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure. With the pinned hot-row cache, equal on the 126, 30 and 78 samples of the three cases and on all 1,983 samples of the regression of seeds 401 to 408 below | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`), `make regress REGRESS_SEEDS=401-408` |
+| Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure. With the pinned hot-row cache, equal on the 126, 30 and 78 samples of the three cases and on all 2,007 samples of the regression of seeds 401 to 408 below | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`), `make regress REGRESS_SEEDS=401-408` |
 | Gather | at least 90% of 128 bytes a cycle | With the pinned hot-row cache, 98.4% into the pooling unit and 98.6% at the read ports, with no cache lookups in the run. Before the cache, 99.1% and 98.7%. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | With the pinned hot-row cache, 1280.7 cycles a sample against 1280 (1.001), with no cache lookups in the run. Before the cache, 1280.2 | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | With the pinned hot-row cache, 100% of 814 jobs: seeds 401 to 408 and the directed cases on each build, default 369 of 369, small 295 of 295, mid 150 of 150. The 240 random jobs held 60 pin, 27 unpin-list and 9 unpin-all jobs and 61 gathers with cache hits, and the directed cases of the default and small builds 58 pin, 6 unpin-list and 6 unpin-all jobs and 58 gathers with hits. The mid build runs no directed cache case. With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=401-408`, `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
+| Bit-exact results | at least 99% of jobs | With the pinned hot-row cache, 100% of 832 jobs: seeds 401 to 408 and the directed cases on each build, default 379 of 379, small 297 of 297, mid 156 of 156. The 240 random jobs held 60 pin, 27 unpin-list and 9 unpin-all jobs and 61 gathers with cache hits, and the directed cases 70 pin, 6 unpin-list and 6 unpin-all jobs and 64 gathers with hits, of which the mid build's only cache case, `hot_ue_wide`, holds 4 pin jobs and 2 gathers with hits. With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=401-408`, `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 7 listed exclusions, 83 of 83 cover points and bins, with every tb_top build instrumented, with the FP8 tables | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag (39,120 rows in 39,126 cycles, the idle cycles at the change between the run's two jobs) | `make test-idx` |
 
