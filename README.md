@@ -61,7 +61,7 @@ hang.
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
-| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds, with every row burst of every top-level case compared with the model's; not yet closed (see the known issues) |
+| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's; not yet closed (see the known issues) |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
