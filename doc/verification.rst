@@ -754,11 +754,13 @@ no figure. An FP8 piece carries 64 bytes, so one piece a cycle gives 0.5 of
 Rows                        Into the pooling  At the read       Target
                             unit              ports
 ==========================  ================  ================  =============
-BF16, D = 128               0.991             0.987             0.90
+BF16, D = 128               0.984             0.986             0.90
 FP8 E4M3, D = 256           0.498             0.498             none
 ==========================  ================  ================  =============
 
-The figures are in units of 128 bytes a cycle, from ``make measure-gather``.
+The figures are in units of 128 bytes a cycle, from ``make measure-gather``
+on the sources with the pinned hot-row cache. Neither run looks up the
+cache. Before the cache the BF16 run gave 0.991 and 0.987.
 The FP8 run delivered 16,448 pieces into the pooling unit, about one a
 cycle.
 
@@ -851,9 +853,13 @@ Where the specification leaves a choice, the model takes the following one.
 * A flip is applied to an item when the item is written. A tag entry is
   written when its entry takes a way, a data beat when its read data
   arrive, and a scale and bias codeword only for INT8 and INT4 rows. With
-  several rows in a pin job the model takes them in list order and beats in
-  beat order, which only a job of one row read in one burst guarantees, so
-  every directed flip uses such a job.
+  several rows in a pin job the model takes them in list order, so every
+  directed flip uses a job of one row. Within the row it takes the row's
+  reads (at most 16 beats, never across 4 KB) in beat order, except that a
+  read with a beat that the testbench holds back comes after the others.
+  A directed flip therefore uses a row read in one burst, or a row split at
+  4 KB whose first read is held back 2,000 cycles, so that the flip lands in
+  the first beat of the second read.
 * Two bit positions that are equal flip one bit, as for ``ECC_INJECT``. A
   flip applied to a position beyond the item's width changes nothing and
   still clears ``ARM``.
@@ -901,7 +907,9 @@ rows.
 Directed cases
 --------------
 
-Every case runs on the default and small builds. The generator stops when
+Every case runs on the default and small builds, and ``hot_ue_wide`` also
+runs on the mid build. A job whose D exceeds a build's ``D_MAX`` is left
+out on that build. The generator stops when
 the model does not give the completions, hit counts, row bursts, entry
 outcomes or cache registers that the case was written for.
 
@@ -948,6 +956,13 @@ Case                     Contents
 ``hot_reset_gather``     a reset once half of the output of gathers with hits is
                          written
 ``hot_stop``             STOP with a gather in flight and a pin job rung behind it
+``hot_ue_wide``          double flips into pinned rows' own codewords: half 1 of an
+                         FP32 chunk at D = 64, chunk 0 and chunk 1 at D = 128
+                         (default and mid builds), chunks 2 and 3 at D = 256
+                         (default build). The bags read the bad row as their
+                         first or last row, or read two bad rows, and later
+                         bags of the same scratchpad slot are clean. Every
+                         poisoned bag must count once in ``CQ_POISONED``
 =======================  ==========================================================
 
 Random cases
@@ -967,7 +982,9 @@ gathers in ten set ``flags[6]``. On seeds 1 to 30 of all three builds, with
 and without scenarios, the generator wrote 381 pin and unpin jobs, some of
 them rejected. Their entries were taken without error 3,008 times, as
 duplicates 580 times, and failed with ``DESC_INVALID`` 28 times, ``RD_ERR``
-36 times and ``HOT_FULL`` 73 times.
+36 times and ``HOT_FULL`` 73 times. The summary of ``make regress`` counts
+the pin, unpin-list and unpin-all jobs of each build and the gathers that
+the model gives cache hits, for the random and the directed cases apart.
 
 Cover points
 ------------
