@@ -179,10 +179,10 @@ Field                  Value
 A vector can be poisoned on a chunk before its last, for example when a
 pinned row of the hot-row cache has a double error in a codeword of that
 chunk, and its earlier chunks may already be written. The scratchpad
-therefore keeps a poison flag for every feature of each slot. A poisoned
-chunk that is not the vector's last sets the flag, and the last chunk counts
-the vector when it or the flag is poisoned and clears the flag. The flags are
-all clear again when the sample starts. The chunks written before the poison
+therefore keeps a poison flag for every feature of each slot (2 x ``F_MAX``
+flops). A poisoned chunk that is not the vector's last sets the flag, and
+the last chunk counts the vector when it or the flag is poisoned and clears
+the flag. The flags are all clear again when the sample starts. The chunks written before the poison
 keep their finite values in the banks. No output shows them, because every
 pair that reads a vector also reads its NaN chunk and is NaN.
 
@@ -241,8 +241,9 @@ order with random stalls and partial chunks, and it moves the gate levels
 through phases. Half of the poisoned vectors with more than one chunk carry
 ``poison`` and their error code on a random set of chunks only, and the run
 fails unless some of them have a clean last chunk. The reads follow the
-array's pattern with random lane masks. Responses, ready, start tokens, both slot counters, the injection pulse and
-the ECC counters are checked against the model. The first two samples have
+array's pattern with random lane masks. Responses, ready, start tokens,
+both slot counters, the injection pulse and the ECC counters are checked
+against the model. The first two samples have
 F = 2 and F = 17 and start from random RAM contents, and the counters must
 stay at zero through them. The counters are then preset close to the top
 so that both saturate before they are cleared.
