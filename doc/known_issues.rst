@@ -345,8 +345,10 @@ not been done yet, so the items below are open.
        ``fsh_idx``, ``fsh_rob`` and ``fsh_rob_win`` and the package types
        they share, so their synthesis rows, the linked top and the layout
        runs ``cmd``, ``issue``, ``idx_row`` and ``rob_win`` were made on
-       sources before the cache. The stage timing of the cache is by
-       reasoning only.
+       sources before the cache. The layout run ``spad`` was made before the
+       scratchpad's poison flags for a cache double error, which
+       ``make synth-fsh_spad`` has timed since. The stage timing of the
+       cache is by reasoning only.
    * - Cache read path decodes in the release cycle
      - The eight SECDED decoders of each data-store bank sit between the
        bank's read data and the reorder buffer's release register, in the

@@ -108,7 +108,7 @@ top is linked from the unit netlists.
 | `fsh_rob` | 131,092 | 74 | 16,569 | 586.2 | `make synth-fsh_rob` |
 | `fsh_deq` (from parts) | 319,820 | 0 | 28,220 | 1214.3 | `make synth-fsh_deq` |
 | `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` |
-| `fsh_spad` | 67,558 | 96 | 8,126 | 342.5 | `make synth-fsh_spad` |
+| `fsh_spad` | 68,478 | 96 | 8,231 | 342.5 | `make synth-fsh_spad` |
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` |
 | `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` |
@@ -116,7 +116,9 @@ top is linked from the unit netlists.
 
 The command processor, index fetch, reorder buffer and dequantizer were
 synthesized again after the FP8 tables were added, and their rows give
-those runs. The pinned hot-row cache is not in this table. It
+those runs. The scratchpad was synthesized again after its poison flags
+for a cache double error were added, and its worst path is unchanged. The
+pinned hot-row cache is not in this table. It
 changed the command processor, the issuer, the index fetch and the reorder
 buffer, whose rows were synthesized on sources before it. The top was linked from the unit netlists of release 1.0 and
 was not linked again. In the dequantizer the FP8 conversion adds 2,987
@@ -192,8 +194,9 @@ elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
 means that the run was laid out on the present RTL of its design, except
 that the pinned hot-row cache changed the RTL of the runs `cmd`, `issue`,
-`idx_row` and `rob_win` after they were laid out, and no run holds the
-cache itself. The
+`idx_row` and `rob_win` after they were laid out, the scratchpad's poison
+flags for a cache double error changed that of the `spad` run, and no run
+holds the cache itself. The
 designs of the runs marked proved unchanged were laid out on earlier sources,
 and `make layout-equiv` proves their RTL unchanged since the commit that
 recorded their figures.
