@@ -284,6 +284,9 @@ The bound checker ``fsh_hot_chk`` asserts the following:
   and the output FIFO is never written while full,
 * a request without a hit carries no beat and no scale and bias, and a hit
   is never poisoned and was looked up,
+* a hit carries the first beat of a valid way of the request's set whose
+  entry holds the request's address, format and D, unless that entry took
+  an injected flip,
 * at most one way matches a lookup, and the lookup never reads the tag
   store while the fill engine is active,
 * the tag store and every data bank are never read and written in one

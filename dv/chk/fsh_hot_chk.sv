@@ -218,6 +218,41 @@ module fsh_hot_chk
   assert property (done_en && done_ok |-> int'(done_tag.beat) + done_beats <= HOT_BEATS)
   else $error("fsh_hot_chk: entry at beat %0d runs past the data store", done_tag.beat);
 
+  // Hits
+
+  logic [HOT_SETS-1:0][HOT_WAYS-1:0] tag_flipped_q;
+  logic [SET_W-1:0] hit_set;
+  logic [HOT_WAYS-1:0] hit_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_flipped_q <= '0;
+    end else if (tag_wr_en) begin
+      tag_flipped_q[tag_wr_set][tag_wr_way] <= hot_cmd_inject_done &&
+          cmd_hot_inject.target == HOT_INJ_TAG;
+    end
+  end
+
+  // Skip ways whose entry took an injected flip, because two flipped bits
+  // pass the parity check and the entry then holds another row
+  always_comb begin
+    hit_set = SET_W'(hot_set_fold(hot_issue_row.req.addr[ADDR_W-1:4], SET_W));
+    for (int way = 0; way < HOT_WAYS; way++) begin
+      hit_entry[way] = tags_valid[hit_set][way] && (tag_flipped_q[hit_set][way] ||
+          (shadow_tag[hit_set][way].addr == hot_issue_row.req.addr[ADDR_W-1:4] &&
+           shadow_tag[hit_set][way].fmt == hot_issue_row.req.fmt &&
+           shadow_tag[hit_set][way].dim == hot_issue_row.req.dim &&
+           shadow_tag[hit_set][way].beat == hot_issue_row.beat));
+    end
+  end
+
+  a_hit_entry :
+  assert property (hot_issue_row_valid && hot_issue_row.hit |-> |hit_entry)
+  else
+    $error(
+        "fsh_hot_chk: hit on beat %0d, no valid way of set %0d holds the row", hot_issue_row.beat, hit_set
+    );
+
   a_entries :
   assert property (int'(entries) == $countones(tags_valid))
   else $error("fsh_hot_chk: entry count %0d, %0d ways valid", entries, $countones(tags_valid));
