@@ -2,9 +2,10 @@
 Formal proofs
 ==================
 
-Five properties of the engine are proved with SymbiYosys at small sizes: a
-2 by 2 interaction array, D of 16, F from 2 to 6 and four row-burst IDs a
-read port. Each checker states its properties twice over one set of
+Eight properties of the engine are checked with SymbiYosys at small sizes: a
+2 by 2 interaction array, D of 16, F from 2 to 6, four row-burst IDs a read
+port, and a hot-row cache of 4 sets of 2 ways with 16 data-store beats. Each
+checker states its properties twice over one set of
 records, as immediate assertions that the proofs use and as concurrent SVA
 of the same names that only Verilator compiles. The checkers also run in
 random Verilator simulations of the proof harnesses.
@@ -20,8 +21,10 @@ the proof's checker. It needs Yosys with
 Properties
 ==========
 
-All five are proved for every reachable state by 1-induction, with
-strengthening invariants in the harnesses.
+Properties 1 to 7 are proved for every reachable state by 1-induction, with
+strengthening invariants in the harnesses. Property 7 rests on the fill
+engine's allocation rules, which are checked together with property 8 only
+to a bound of 22 cycles after reset.
 
 ===  =============================  ============  ==========================  ==========  ==========
 #    Property                       Harness       Sizes                       Depth       Time
@@ -39,6 +42,14 @@ strengthening invariants in the harnesses.
 5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      36 s
      between the completion of
      its row and its free
+6    A lookup hits only a valid     fml_hot_top   4 sets, 2 ways, 16 beats,   proved      46 s
+     entry whose address, format                  D up to 32
+     and D equal the request's
+7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     46 s,
+     the row of a lookup                          D up to 32                  rules to    6 min
+                                                                              22 cycles
+8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   22 cycles   6 min
+     a beat of a valid entry                      D up to 32
 ===  =============================  ============  ==========================  ==========  ==========
 
 The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times
@@ -158,6 +169,61 @@ unless every task passes. You can also run one task by hand in
 ``dv/formal``, for example ``sby -f -d ../../build/formal/rob_slot_order
 fml_rob.sby slot_order``, which then builds its own model.
 
+Hot-row cache
+=============
+
+``fml_hot_top`` holds the whole cache, ``fsh_hot``, with 4 sets of 2 ways,
+16 data-store beats and D up to 32. The command processor stand-in posts
+pin, unpin-list and unpin-all jobs of any length with the list anywhere in
+memory. The control-read memory takes requests at any time and returns the
+beats of any outstanding tag from the next cycle on, in order within a tag
+and interleaved between tags, with any data and any response. Row requests
+carry any address, format, D, lookup flag and poison, and the issuer takes
+them at any time. As the interface specification requires, a job starts
+only when no row request is inside the cache, and no row request enters
+until the job has ended. Error injection is free.
+
+``fml_hot_chk`` keeps its own copy of every entry from the tag writes. It
+marks an entry valid when its row completes without error and clears it on
+an unpin or unpin-all. The beats of an entry made valid stay frozen until
+the next unpin-all, because unpinned rows keep their beats. An entry written
+with an injected flip may hold another row, and the fill engine compares
+entries without parity, so it may pin the same row again. Such entries are
+left out of the rules below, and a hit in a set with a valid flipped entry
+is accepted. The checker requires the following:
+
+* a request that leaves with ``hit`` was looked up, and a valid way of its
+  address's set holds its address, format and D at the beat it carries
+  (``a_hot_hit``),
+* no two valid ways of that set hold the row of a looked-up request
+  (``a_hot_one_way``),
+* the fill engine allocates only a way that is neither valid nor busy,
+  writes the entry in the same cycle, never while another valid or busy way
+  of the set holds the same row, and completes only a busy way
+  (``a_hot_alloc_free``, ``a_hot_done_busy``),
+* every data-store write lands below ``HOT_BEATS`` and outside the frozen
+  beats (``a_hot_write_free``).
+
+The harness also requires that the fill engine changes the tag store only
+between the start and the end of a job. The checker reads only the ports of
+``fsh_hot_tags`` and ``fsh_hot_data`` and the valid and busy bits, and the
+sby files take the cache's sources from ``rtl/fsh.f``, so the proofs do not
+depend on how the fill engine is divided into modules.
+
+Two proofs share the harness. ``fml_tags.sby`` cuts the fill engine's
+outputs to the tag store free, assumes the allocation rules and the job rule
+above, and proves ``a_hot_hit`` and ``a_hot_one_way`` by 1-induction. Tag
+flips are excluded there. Its invariants tie the checker's copy to the tag
+RAM and the valid bits, keep the valid or busy ways of a set distinct, and
+follow every looked-up request through the three lookup stages and the
+output FIFO. ``fml_hot.sby`` runs the whole cache without row requests and
+checks the allocation rules, the job rule and ``a_hot_write_free`` by
+bounded model check to 22 cycles after reset. A cover run of the same
+harness reaches the first entry made valid, and a data write after it, at
+cycle 17, so the bound covers one pin job of about two rows. A complete
+proof of these rules needs invariants on the fill engine's own state (list
+buffer, entry pipeline, row slots and control-read tags).
+
 Simulation
 ==========
 
@@ -172,6 +238,8 @@ Checker             Binds to or reads
 ``fml_flat_chk``    ``fsh_flat``
 ``fml_id_chk``      the AXI read ports
 ``fml_rob_chk``     bag tokens, row requests and pieces
+``fml_hot_chk``     ``fsh_hot``, at the ports of its tag and
+                    data stores
 ==================  ======================================
 
 ``tb_fml_out`` runs 40,000 cycles with rates that change every 1,500
@@ -184,6 +252,8 @@ two ports and four IDs for 30,000 cycles, together with both proof
 harnesses, and fails unless rows after the first of their bag, page splits
 and cycles without a free ID were seen. The release-order checker relies on
 the request number in the weight field, so it runs only with the stand-in.
+The cache checker is bound into ``tb_hot``, the cache's unit testbench, which
+runs once with 64 sets, 2 ways, 256 beats and D up to 128.
 
 Limits
 ======
@@ -202,6 +272,12 @@ The following are not covered by the proofs.
 * The ID proof lets entries be freed before their data arrive, which the
   reorder buffer never does, and allows at most four rows between request
   and free.
+* The fill engine's allocation rules and the data-store property of the
+  cache are checked only to 22 cycles after reset, and the lookup
+  properties are proved under those rules. Longer jobs, several jobs in a
+  row and unpin jobs followed by pin jobs are checked only by simulation.
+* The cache's lookup proof excludes injected tag flips. The rules for
+  flipped entries are checked only by the bounded proof and by simulation.
 * The release proof uses the reduced package sizes, two features a sample,
   at most three rows a bag and one piece a row. Larger F, longer bags and
   rows of several pieces are checked only by simulation, and so is the data

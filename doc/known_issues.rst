@@ -360,11 +360,14 @@ not been done yet, so the items below are open.
        same cycle as the rotation, where a port's line store has no decoder.
        Its slack is not known until ``fsh_hot`` and ``fsh_rob`` are
        synthesized together.
-   * - No formal proof of the tag store
-     - The properties (a hit only on a valid entry with equal address,
-       format and D, at most one matching way, no write to a valid entry's
-       beats) are concurrent assertions in the cache's checker and run in
-       every simulation, but no SymbiYosys proof exists yet.
+   * - The fill engine's part of the cache proofs is bounded
+     - ``make formal`` proves by induction that a lookup hits only a valid
+       entry holding the request's row and that at most one valid way holds
+       it, given the fill engine's allocation rules. Those rules and the
+       rule that no data-store write lands in a valid entry's beats are
+       checked only to 22 cycles after reset, about one pin job of two
+       rows, because a complete proof needs invariants on the fill engine's
+       internal state.
    * - No mutant rows from the cache's lines
      - The table has no rows drawn from ``fsh_hot`` or from the lines the
        cache changed.

@@ -6,17 +6,22 @@ FML_DIR   := dv/formal
 FML_BUILD := $(BUILD)/formal
 FML_SEED  := 1
 
-# Proofs, each an sby file fml_<name>.sby: engine and depth as reported
-FML_PROOFS      := ia out id rob
+# Proofs, each an sby file fml_<name>.sby: engine and depth as reported. The
+# fill engine proof of the cache is bounded, at the depth of its sby file.
+FML_PROOFS      := ia out id rob tags hot
 FML_ENGINE      := smtbmc bitwuzla
 FML_DEPTH_ia    := proved
 FML_DEPTH_out   := proved
 FML_DEPTH_id    := proved
 FML_DEPTH_rob   := proved
+FML_DEPTH_tags  := proved
+FML_DEPTH_hot   := bmc $(shell sed -n 's/^depth //p' $(FML_DIR)/fml_hot.sby)
 FML_CHK_ia      := fml_ia_chk
 FML_CHK_out     := fml_flat_chk
 FML_CHK_id      := fml_id_chk
 FML_CHK_rob     := fml_rob_chk
+FML_CHK_tags    := fml_hot_chk
+FML_CHK_hot     := fml_hot_chk
 
 # Properties: proof, requirement, assertion labels. Each label must name an
 # immediate and a concurrent assertion in the proof's checker.
@@ -27,7 +32,11 @@ FML_PROPERTIES := \
   "out|3 pairs at flat index|a_pair_lane a_pair_owner a_pair_dense_index a_pair_no_clash a_pair_write_set a_pair_write_kind a_pair_write_line a_pair_write_data a_pair_once" \
   "ia|4 row and stream timing|a_ia_row a_ia_stream a_ia_dense_index a_ia_gate" \
   "out|4 latency L(F, D)|a_latency" \
-  "out|5 slot not overwritten|a_slot_start_free a_slot_free_level a_slot_write_filling a_slot_handover_prompt a_slot_handover_full a_slot_read_handed a_slot_read_back a_slot_free_read_out"
+  "out|5 slot not overwritten|a_slot_start_free a_slot_free_level a_slot_write_filling a_slot_handover_prompt a_slot_handover_full a_slot_read_handed a_slot_read_back a_slot_free_read_out" \
+  "tags|6 hit on equal entry|a_hot_hit" \
+  "tags|7 one way per lookup|a_hot_one_way" \
+  "hot|7 fill allocation|a_hot_alloc_free a_hot_done_busy" \
+  "hot|8 valid beats not written|a_hot_write_free"
 
 FML_OUT_RTL := rtl/fsh_pkg.sv dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv rtl/fsh_fifo.sv rtl/fsh_lzc.sv rtl/fsh_fp32_round.sv \
                rtl/fsh_fp32_mul_core.sv rtl/fsh_bf16_mul.sv rtl/fsh_fp32_add.sv \
@@ -44,19 +53,24 @@ FML_ROB_TB  := $(addprefix $(FML_DIR)/,fml_reset.sv fml_rd_mem.sv fml_id_chk.sv 
                fml_id_top.sv fml_rob_top.sv tb_fml_rob.sv)
 
 # Random runs: top, parameters, sources. The n2 run is the proof size and
-# also runs the proof harnesses with their strengthening invariants.
-FML_SIMS       := n2 n8 rob
+# also runs the proof harnesses with their strengthening invariants. The hot
+# run is the cache unit testbench with the tag store checker bound in.
+FML_SIMS       := n2 n8 rob hot
 FML_SIM_TOP_n2 := tb_fml_out
 FML_SIM_TOP_n8 := tb_fml_out
 FML_SIM_TOP_rob := tb_fml_rob
+FML_SIM_TOP_hot := tb_hot
 FML_SIM_GEN_n2 := -GARRAY_N=2 -GD_MAX=16 -GF_MAX=6
 FML_SIM_GEN_n8 := -GARRAY_N=8 -GD_MAX=64 -GF_MAX=16
 FML_SIM_GEN_rob :=
+FML_SIM_GEN_hot := -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256 -GD_MAX=128
 FML_SIM_SRC_n2 := $(FML_OUT_RTL) $(FML_OUT_TB)
 FML_SIM_SRC_n8 := $(FML_OUT_RTL) $(FML_OUT_TB)
 FML_SIM_SRC_rob := $(FML_ROB_RTL) $(FML_ROB_TB)
+FML_SIM_SRC_hot  = $(HOT_RTL) $(HOT_CHK) $(HOT_DIR)/tb_hot.sv $(FML_DIR)/fml_hot_chk.sv \
+                  $(FML_DIR)/fml_hot_bind.sv
 
-.PHONY: formal formal-proofs formal-sims
+.PHONY: formal formal-proofs formal-sims formal-hot-cover
 
 # The proofs and runs record their results, and this target checks them
 formal: formal-proofs formal-sims
@@ -69,7 +83,9 @@ formal: formal-proofs formal-sims
 	  case $$proof in ia) depth=$(FML_DEPTH_ia); chk=$(FML_CHK_ia);; \
 	    out) depth=$(FML_DEPTH_out); chk=$(FML_CHK_out);; \
 	    id) depth=$(FML_DEPTH_id); chk=$(FML_CHK_id);; \
-	    rob) depth=$(FML_DEPTH_rob); chk=$(FML_CHK_rob);; *) depth="?"; chk=none;; esac; \
+	    rob) depth=$(FML_DEPTH_rob); chk=$(FML_CHK_rob);; \
+	    tags) depth=$(FML_DEPTH_tags); chk=$(FML_CHK_tags);; \
+	    hot) depth="$(FML_DEPTH_hot)"; chk=$(FML_CHK_hot);; *) depth="?"; chk=none;; esac; \
 	  text=$$(tr -s '[:space:]' ' ' 2>/dev/null < $(FML_DIR)/$$chk.sv); \
 	  [ -n "$$asserts" ] || status=MISSING; \
 	  for label in $$asserts; do \
@@ -84,7 +100,7 @@ formal: formal-proofs formal-sims
 	done; \
 	for sim in $(FML_SIMS); do \
 	  result=FAIL; log=$(FML_BUILD)/sim_$$sim/run.log; \
-	  if grep -q '^PASS fml_' $$log 2>/dev/null && ! grep -q '%Error' $$log; then result=PASS; fi; \
+	  if grep -qE '^PASS (fml_|hot$$)' $$log 2>/dev/null && ! grep -q '%Error' $$log; then result=PASS; fi; \
 	  printf "%-26s %-5s %-17s %-7s %-7s %s\n" "checkers and SVA, $$sim" run verilator \
 	    "seed $(FML_SEED)" $$result "-"; \
 	  [ $$result = PASS ] || rc=1; \
@@ -101,6 +117,8 @@ formal-proofs:
 	  rm -rf $(FML_BUILD)/$$proof $(FML_BUILD)/$$proof.rc; \
 	  { cd $(FML_DIR) && if [ $$proof = rob ]; then \
 	      sh fml_rob_tasks.sh $(abspath $(FML_BUILD))/rob $(SBY); \
+	    elif [ $$proof = hot ]; then \
+	      $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby bmc; \
 	    else \
 	      $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby; \
 	    fi > $(abspath $(FML_BUILD))/$$proof.log 2>&1; \
@@ -132,5 +150,15 @@ formal-sims:
 	  echo "formal: running $$sim, seed $(FML_SEED)"; \
 	  $(FML_BUILD)/sim_$$sim/obj/tb $(VLT_RUN) +verilator+seed+$(FML_SEED) > $$log 2>&1; \
 	  grep -v '^- ' $$log; \
-	  grep -q '^PASS fml_' $$log || echo "formal: $$sim run failed"; \
+	  grep -qE '^PASS (fml_|hot$$)' $$log || echo "formal: $$sim run failed"; \
 	done
+
+# Show the first cycle at which the bounded cache proof reaches a valid entry
+# and a data write after it. CI does not run it, because writing the traces
+# of the whole cache takes several minutes.
+formal-hot-cover:
+	@mkdir -p $(FML_BUILD)
+	@echo "formal: cache cover run to the bound of the cache proof"
+	@cd $(FML_DIR) && $(SBY) -f -d $(abspath $(FML_BUILD))/hot_cover fml_hot.sby cover \
+	  > $(abspath $(FML_BUILD))/hot_cover.log 2>&1; rc=$$?; \
+	  grep -E "Reached cover|Unreached cover|DONE" $(abspath $(FML_BUILD))/hot_cover.log; exit $$rc
