@@ -42,13 +42,13 @@ to a bound of 22 cycles after reset.
 5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      36 s
      between the completion of
      its row and its free
-6    A lookup hits only a valid     fml_hot_top   4 sets, 2 ways, 16 beats,   proved      46 s
+6    A lookup hits only a valid     fml_hot_top   4 sets, 2 ways, 16 beats,   proved      53 s
      entry whose address, format                  D up to 32
      and D equal the request's
-7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     46 s,
-     the row of a lookup                          D up to 32                  rules to    6 min
+7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     53 s,
+     the row of a lookup                          D up to 32                  rules to    8 min
                                                                               22 cycles
-8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   22 cycles   6 min
+8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   22 cycles   8 min
      a beat of a valid entry                      D up to 32
 ===  =============================  ============  ==========================  ==========  ==========
 
@@ -60,7 +60,9 @@ and its 24 tasks took 12 minutes together. The proofs run side by side, so
 the release-order proof sets the length of ``make formal``, which took 10
 minutes with its Verilator runs. Run one task at a time, the release-order
 proof took 26 minutes of wall time and 23 minutes of CPU together with its
-Verilator run.
+Verilator run. The two cache proofs were timed with ``make formal-proofs``
+on the same loaded machine, one proof at a time beside the release-order
+tasks. The lookup proof took 47 s of CPU and the bounded proof 6 minutes.
 
 Interaction array and output buffer
 ===================================
