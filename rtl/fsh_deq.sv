@@ -55,8 +55,9 @@ module fsh_deq
   codes_t code_d;
 
   assign window = rob_deq_piece.data[rob_deq_piece.gran*GRAN_BITS+:WINDOW_BITS];
-  assign floating = rob_deq_piece.ctl.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16, FMT_FP8_E4M3, FMT_FP8_E5M2};
-  assign quantized = rob_deq_piece.ctl.fmt == FMT_INT8 || rob_deq_piece.ctl.fmt == FMT_INT4;
+  assign floating = rob_deq_piece.ctl.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16}
+      || fmt_fp8(rob_deq_piece.ctl.fmt);
+  assign quantized = fmt_quantized(rob_deq_piece.ctl.fmt);
   assign e5m2 = rob_deq_piece.ctl.fmt == FMT_FP8_E5M2;
   assign lane_mask = LANES'(pool_built_mask(
       LANES,
