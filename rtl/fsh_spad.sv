@@ -424,11 +424,9 @@ module fsh_spad
     out_data = '0;
     for (int lane = 0; lane < ARRAY_N; lane++) begin
       out_ue[lane] = rd_mask_s3[lane] && (|rd_double_s3[lane]);
-      if (!rd_mask_s3[lane]) begin
-        out_data[lane*WORD_STRIDE+:WORD_DATA_W] = '0;
-      end else if (out_ue[lane]) begin
+      if (out_ue[lane]) begin
         out_data[lane*WORD_STRIDE+:WORD_DATA_W] = {WORD_ELEMS{BF16_QNAN}};
-      end else begin
+      end else if (rd_mask_s3[lane]) begin
         out_data[lane*WORD_STRIDE+:WORD_DATA_W] = rd_data_s3[lane];
       end
     end
