@@ -70,6 +70,8 @@ PNR_DESIGN_fp32_mul  = fsh_fp32_mul
 PNR_PARAMS_fp32_mul  =
 PNR_DESIGN_fp32_add  = fsh_fp32_add
 PNR_PARAMS_fp32_add  =
+PNR_DESIGN_hot       = fsh_hot
+PNR_PARAMS_hot       =
 
 # ORFS call for one run
 pnr_orfs = FSH_LAYOUT=1 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
@@ -120,7 +122,7 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag issue ow ia idx_row
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag issue ow ia idx_row deq spad
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
@@ -134,6 +136,8 @@ LAYOUT_EQUIV_BASE_issue    ?= 4388fa4
 LAYOUT_EQUIV_BASE_ow       ?= 7a479fc
 LAYOUT_EQUIV_BASE_ia       ?= 7a479fc
 LAYOUT_EQUIV_BASE_idx_row  ?= 8820cbe
+LAYOUT_EQUIV_BASE_deq      ?= 085e32a
+LAYOUT_EQUIV_BASE_spad     ?= 9113017
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
 LAYOUT_EQUIV_BASES = $(sort $(foreach run,$(LAYOUT_EQUIV_RUNS),$(call layout_equiv_base,$(run))))

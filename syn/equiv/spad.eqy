@@ -1,0 +1,30 @@
+# Scratchpad layout equivalence
+
+# Map the small register arrays to flops, so that their words match by name
+# whatever order the read ports were elaborated in
+[gold]
+read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
+read_slang -D FSH_ASAP7_MACROS --dir-prefix @GOLD@/ -f @GOLD@/rtl/fsh.f --top fsh_spad -G ARRAY_N=2 -G D_MAX=256 -G F_MAX=64 -G LANES=32
+prep -top fsh_spad
+memory_map
+
+[gate]
+read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
+read_slang -D FSH_ASAP7_MACROS --dir-prefix @GATE@/ -f @GATE@/rtl/fsh.f --top fsh_spad -G ARRAY_N=2 -G D_MAX=256 -G F_MAX=64 -G LANES=32
+prep -top fsh_spad
+memory_map
+
+# Leave the uncorrectable-lane flags unmatched. As a cut they would be free
+# of the read mask, and the gate tree's data select relies on an
+# uncorrectable lane always being a read lane.
+[match fsh_spad]
+gold-nomatch out_ue
+
+# Prove all bits of a register or net in one partition
+[collect fsh_spad]
+join *
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
