@@ -124,10 +124,13 @@ module fsh_hot_data
     assign wr_addr = BANK_ADDR_W'(wr_beat_q[HOT_BEAT_W-1:ROB_BANK_W]);
     assign bank_rd_addr = BANK_ADDR_W'(rd_addr[bank]);
 
-    // A write wins over a read of the same cycle. The checker flags it.
+    // A write wins over a read of the same cycle. The checker flags it. The
+    // read select comes from the reorder buffer's release choice late in the
+    // cycle, so it goes to the macro pins without the falling-edge copies.
     fsh_ram_sp #(
-        .WIDTH(WORD_W),
-        .DEPTH(BANK_DEPTH)
+        .WIDTH        (WORD_W),
+        .DEPTH        (BANK_DEPTH),
+        .DIRECT_SELECT(1'b1)
     ) u_ram (
         .clk  (clk),
         .rst_n(rst_n),

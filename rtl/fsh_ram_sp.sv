@@ -2,7 +2,8 @@
 
 module fsh_ram_sp #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 256
+    parameter int DEPTH = 256,
+    parameter bit DIRECT_SELECT = 1'b0
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -59,6 +60,8 @@ module fsh_ram_sp #(
     logic we_s0n;
     logic [MACRO_ADDR_W-1:0] tile_word_s0n;
     logic [TILE_WIDTH-1:0] tile_wdata_s0n;
+    logic [ROWS-1:0] row_ce_pin;
+    logic [MACRO_ADDR_W-1:0] tile_word_pin;
     logic [TILE_WIDTH-1:0] tile_rdata[ROWS];
     logic rd_valid_s1;
     logic [WIDTH-1:0] rd_data_s1;
@@ -98,13 +101,19 @@ module fsh_ram_sp #(
       end
     end
 
+    // Take the enables and address straight to the pins with DIRECT_SELECT.
+    // A user whose read request settles too late for half a period sets it,
+    // and its macro pins then need hold buffers in layout.
+    assign row_ce_pin    = DIRECT_SELECT ? row_ce : row_ce_s0n;
+    assign tile_word_pin = DIRECT_SELECT ? tile_word : tile_word_s0n;
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_256x32 u_macro (
             .clk    (clk),
-            .ce_in  (row_ce_s0n[row]),
+            .ce_in  (row_ce_pin[row]),
             .we_in  (we_s0n),
-            .addr_in(tile_word_s0n),
+            .addr_in(tile_word_pin),
             .wd_in  (tile_wdata_s0n[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );
