@@ -46,3 +46,20 @@ report_checks -corner $corner -path_delay max -slack_max 0 \
 report_checks -corner $corner -path_delay max -group_path_count 2000 \
   -endpoint_path_count 1 -fields {fanout} -digits 1 \
   > $reports/sta_paths.txt
+
+# Report the cache read path of the top
+# The data-store banks feed their SECDED decoders and the reorder buffer's
+# rotation in the cycle that loads the release register, so the path is
+# reported on its own. A design without both ends fails here.
+if {$::env(DESIGN_NAME) eq "fsh_top"} {
+  set banks [get_cells -quiet u_hot.*u_macro]
+  set release [get_cells -quiet u_rob.rob_deq_piece*]
+  if {[llength $banks] == 0 || [llength $release] == 0} {
+    error "sta: cache banks ([llength $banks]) or release register ([llength $release]) not found"
+  }
+  set path [find_timing_paths -corner $corner -path_delay max -from $banks -to $release]
+  set read_slack [get_property [lindex $path 0] slack]
+  report_checks -corner $corner -path_delay max -from $banks -to $release \
+    -fields {fanout} -digits 1 > $reports/sta_hot_read.txt
+  puts "sta: cache read path worst setup slack [format %.1f $read_slack] ps from [llength $banks] banks to [llength $release] release flops"
+}

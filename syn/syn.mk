@@ -3,7 +3,7 @@
 SYN_WORK    = $(abspath $(BUILD))/syn
 SYN_VARIANT ?= default
 SYN_PARAMS  ?= NUM_RD_PORTS 2 ARRAY_N 16 D_MAX 256 F_MAX 64
-SYN_UNITS   ?= fsh_cmd fsh_idx fsh_issue fsh_rob fsh_deq fsh_pool fsh_spad \
+SYN_UNITS   ?= fsh_cmd fsh_idx fsh_hot fsh_issue fsh_rob fsh_deq fsh_pool fsh_spad \
                fsh_ia fsh_flat fsh_ow
 SYN_JOBS    ?= 2
 SYN_REPORTS  = $(SYN_WORK)/reports/asap7
