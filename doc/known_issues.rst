@@ -41,7 +41,7 @@ Timing and sign-off
        ``rob_rport`` took 143 buffers, where it had needed 14,602 before its
        write copies. The copies leave half a period for the logic in front
        of a single-port wrapper, which sets the worst path of ``fsh_spad`` after synthesis
-       (342.5 ps of slack at the slow corner, ``make synth-fsh_spad``).
+       (297.2 ps of slack at the slow corner, ``make synth-fsh_spad``).
    * - Hold slack at the fast corner is thin where RAM macros sit
      - With the 20 ps repair margin, ``idx_row`` ends at 16.0 ps,
        ``rob_win`` at 16.5 ps, ``rob_bagq`` at 18.5 ps, ``idx_list`` at
@@ -77,7 +77,7 @@ Timing and sign-off
        peaked at 22.4 and 22.8 GB on a 24 GB machine and left 12,597 and
        14,303 violations. A reduced layout does not carry the load and wire
        length of the full-width read and write buses, which synthesis times
-       at full size (+342.5 ps, ``make synth-fsh_spad``). Smaller D_MAX and
+       at full size (+297.2 ps, ``make synth-fsh_spad``). Smaller D_MAX and
        F_MAX alone would put the RAMs under 4,096 bits, so they become flops.
    * - The netlist checks cover two runs
      - ``make gate`` (reset from X and the first top-level job) passes on the
@@ -346,20 +346,28 @@ not been done yet, so the items below are open.
      - ``make regress`` draws pin and unpin jobs but has not been run over a
        seed range on the sources with the cache. CI runs its seeds of
        ``test-top`` and every directed case bit for bit.
-   * - ``fsh_hot`` not synthesized or laid out, changed units not redone
-     - No ``make synth`` or layout run has been made of ``fsh_hot``. The
-       cache changed the RTL of ``fsh_cmd``, ``fsh_issue``, ``fsh_idx_row``,
-       ``fsh_idx``, ``fsh_rob`` and ``fsh_rob_win`` and the package types
-       they share, so their synthesis rows, the linked top and the layout
-       runs ``cmd``, ``issue``, ``idx_row`` and ``rob_win`` were made on
-       sources before the cache. The stage timing of the cache is by
-       reasoning only.
+   * - The top is not timed with the cache, and ``fsh_hot`` is not laid out
+     - ``fsh_hot`` and the units the cache changed meet setup after
+       synthesis (``make synth-fsh_hot`` and the rows of the README). The
+       timing step of ``make synth-fsh_top SYN_RELINK=1`` on current
+       netlists was stopped by the out-of-memory killer at 11,411 MB while
+       layout runs shared the machine, so the linked top has been timed only
+       without the cache. No layout figure of ``fsh_hot`` exists, and the
+       layout runs ``cmd``, ``issue``, ``idx_row`` and ``rob_win`` were made
+       on sources before the cache.
    * - Cache read path decodes in the release cycle
      - The eight SECDED decoders of each data-store bank sit between the
        bank's read data and the reorder buffer's release register, in the
        same cycle as the rotation, where a port's line store has no decoder.
-       Its slack is not known until ``fsh_hot`` and ``fsh_rob`` are
-       synthesized together.
+       Its slack is not known until the top is timed with the cache, and
+       ``syn/sta.tcl`` then reports it in ``sta_hot_read.txt``.
+   * - The cache's data banks drive their macro pins without falling-edge
+       copies
+     - The reorder buffer's read select settles too late for half a period,
+       so the data banks take their enables and address straight to the
+       macro pins (``DIRECT_SELECT``). Hold at those pins must come from
+       buffers in layout, unlike every other RAM, and no layout has shown it
+       yet. The select path into the bank pins has not been timed in the top.
    * - No formal proof of the tag store
      - The properties (a hit only on a valid entry with equal address,
        format and D, at most one matching way, no write to a valid entry's

@@ -264,6 +264,13 @@ that the macro clock pins get from clock tree synthesis. Note that the
 request inputs of a mapped ``fsh_ram_sp`` must therefore settle by the
 falling edge, which leaves half a period for the logic in front of them.
 
+The cache's data store is the exception. Its banks set ``DIRECT_SELECT``,
+which takes the enables and the address straight to the macro pins and
+keeps the falling-edge copies for the write enable and write data only,
+because the read select comes from the reorder buffer's release choice late
+in the cycle. These pins have a full period for setup, and their hold
+margin must come from buffers in layout.
+
 The valid flops and the falling-edge enables of both macro branches are
 reset. In ``fsh_ram_1r1w`` a reset drops a write made in the cycle before it,
 as well as one made in the cycle in which it is asserted. In ``fsh_ram_sp``

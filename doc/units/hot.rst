@@ -262,14 +262,14 @@ longest lookup stage is the compare in cycle 2, which runs from the tag RAM
 output through a 44-bit equality and the parity tree of every way, the
 priority select and a 4-to-1 select of the beat and side codeword.
 
-Two paths end at the pins of a mapped ``fsh_ram_sp`` and therefore have
-half a period:
-
-* The reorder buffer's ``rob_hot_rd_en`` and ``rob_hot_rd_addr`` reach the
-  bank pins through one multiplexer, so you must drive them from registers
-  or from very little logic.
-* The fill engine's tag and side writes reach the pins through the parity
-  tree or the side encoder, so they must also come from registers.
+The reorder buffer's ``rob_hot_rd_en`` and ``rob_hot_rd_addr`` come from
+its release choice late in the cycle and reach the bank pins through one
+multiplexer. The data banks therefore
+take their enables and address straight to the macro pins
+(``DIRECT_SELECT``), which gives the read a full period but leaves the hold
+margin of those pins to layout. The fill engine's tag and side writes reach
+the pins of the tag store through the parity tree or the side encoder in
+half a period, so they must come from registers.
 
 The read data path from the bank output through the decoders into the
 reorder buffer is a full period, but the decoders take a part of it that

@@ -44,12 +44,13 @@ arrays, and `test-top-macros` runs the top level on the macro models.
 Release 1.0 has every feature in the table below except the FP8 tables and
 the pinned hot-row cache, which were built after it as the first two of the
 later features. The cache is built and tested but not yet closed: its gather
-target, synthesis, layout, formal proof and mutant rows are open items of
-the known issues, and the figures below were measured before it unless a
-row says otherwise. It meets the
+target, layout, formal proof and mutant rows and the timing of the top with
+it are open items of the known issues, and the figures below were measured
+before it unless a row says otherwise. It meets the
 four targets in simulation, and passes lint, the tests, coverage, the formal
-proofs and the mutants. Every unit and the linked top meet setup at
-400 MHz after synthesis, with buffer trees but before placement, and every
+proofs and the mutants. Every unit, the cache included, meets setup at
+400 MHz after synthesis, with buffer trees but before placement, as did the
+top linked from the units of release 1.0, and every
 layout run passes at both corners, the larger units at reduced sizes or as
 their submodules (see Layout). The known issues in `doc/` list every open
 item, reduced check and weakness. None of them is a data corruption or a
@@ -100,48 +101,69 @@ dequantizer and the pooling unit are too large to synthesize flat here, so
 their arithmetic parts are synthesized alone and linked as netlists, and the
 top is linked from the unit netlists.
 
-| Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target |
-|---|---|---|---|---|---|
-| `fsh_cmd` | 34,811 | 0 | 3,303 | 1432.4 | `make synth-fsh_cmd` |
-| `fsh_idx` | 99,389 | 36 | 10,221 | 532.9 | `make synth-fsh_idx` |
-| `fsh_issue` | 8,226 | 0 | 584 | 1458.1 | `make synth-fsh_issue` |
-| `fsh_rob` | 131,092 | 74 | 16,569 | 586.2 | `make synth-fsh_rob` |
-| `fsh_deq` (from parts) | 319,820 | 0 | 28,220 | 1214.3 | `make synth-fsh_deq` |
-| `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` |
-| `fsh_spad` | 67,558 | 96 | 8,126 | 342.5 | `make synth-fsh_spad` |
-| `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` |
-| `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` |
-| `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` |
-| `fsh_top` (linked) | 2,350,370 | 238 | 214,715 | 507.8 | `make synth-fsh_top SYN_RELINK=1` |
+| Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target | Sources |
+|---|---|---|---|---|---|---|
+| `fsh_cmd` | 36,287 | 0 | 3,354 | 1374.6 | `make synth-fsh_cmd` | current |
+| `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | current |
+| `fsh_hot` | 87,309 | 96 | 11,229 | 312.1 | `make synth-fsh_hot` | current |
+| `fsh_issue` | 9,218 | 0 | 644 | 1502.0 | `make synth-fsh_issue` | current |
+| `fsh_rob` | 144,300 | 76 | 17,607 | 353.5 | `make synth-fsh_rob` | current |
+| `fsh_deq` (from parts) | 319,715 | 0 | 28,303 | 1260.6 | `make synth-fsh_deq` | current |
+| `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` | release 1.0 |
+| `fsh_spad` | 67,536 | 96 | 8,114 | 297.2 | `make synth-fsh_spad` | current, before `DIRECT_SELECT` |
+| `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` | release 1.0 |
+| `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` | release 1.0 |
+| `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0 |
+| `fsh_top` (linked) | 2,350,370 | 238 | 214,715 | 507.8 | `make synth-fsh_top SYN_RELINK=1` | release 1.0, without the cache |
 
-The command processor, index fetch, reorder buffer and dequantizer were
-synthesized again after the FP8 tables were added, and their rows give
-those runs. The pinned hot-row cache is not in this table. It
-changed the command processor, the issuer, the index fetch and the reorder
-buffer, whose rows were synthesized on sources before it. The top was linked from the unit netlists of release 1.0 and
-was not linked again. In the dequantizer the FP8 conversion adds 2,987
-cells, and its worst path runs from the granule select of the reorder
-buffer's piece into the first-stage operand register.
+The rows on current sources were synthesized and timed one or two at a
+time on the sources with the cache. The scratchpad was run just before the
+RAM wrapper gained its `DIRECT_SELECT` parameter, which leaves the logic of
+every user that does not set it unchanged. The rows of the pooling unit, the
+interaction array, the flatten unit and the output writer give their runs on
+release 1.0.
 
-Every unit and the linked top meet setup. The top's worst path is the
-index unit's own, in the list reader's count of index beats still to be read
-(`pend_left_q`). The only paths between two units among the top's 2,000
-worst endpoints run from the interaction array's read-chunk register to the
-falling-edge copies in the scratchpad's RAM wrappers, which have half a
-period, and the worst of them has +710.0 ps. The link itself took 75 s and
-7,290 MB by its flow log, and the whole of `make synth-fsh_top SYN_RELINK=1`
-took 19 minutes, with up to 11,277 MB resident in the timing step. The
-scratchpad's worst path runs from its read-chunk input to the falling-edge
-enable copy of one RAM wrapper, which has half a period. The pooling unit's
-worst path runs from the weight bits of the dequantizer's output into the
-first multiplier stage. Its common enable `pool_pipe_en` is a flop output and
-reaches every enabled flop of the unit through the buffer tree. The operand
-select of the 64 pooling multipliers is registered in a copy for every lane,
-and the reciprocal in a copy for every group of eight lanes, which takes its
-select from the copy of its first lane, so that no select drives more than
-eight multipliers. The dequantizer has one 24 by 8 multiplier a lane for the
-code times the scale, where a full FP32 multiplier a lane gave 495,814 cells
-and +852.6 ps.
+The top has not been timed with the cache. Its link from current netlists
+(the units above, and the netlists of the pooling unit, the interaction
+array, the flatten unit and the output writer made in the same pass without
+timing them alone) passed in 107 s at 7,803 MB by its flow log, but the
+timing step of
+`make synth-fsh_top SYN_RELINK=1` was stopped by the out-of-memory killer
+after 19 minutes at 11,411 MB resident, while layout runs shared the
+machine. The top row above is therefore the link of release 1.0, whose
+worst path was the index unit's own, in the list reader's count of index
+beats still to be read (`pend_left_q`). Its only paths between two units
+among the 2,000 worst endpoints ran from the interaction array's read-chunk
+register to the falling-edge copies in the scratchpad's RAM wrappers, the
+worst with +710.0 ps. That link took 75 s and 7,290 MB by its flow log, and
+the whole run 19 minutes with up to 11,277 MB resident in the timing step.
+When `DESIGN_NAME` is `fsh_top`, `syn/sta.tcl` also writes the worst path
+from the cache's data-store macros into the reorder buffer's release
+register (`sta_hot_read.txt`), which no run has produced yet.
+
+The cache's worst path runs from the injection register input into the
+falling-edge write-data copy of a tag-store RAM wrapper, which has half a
+period. The reorder buffer's worst path runs from the scratchpad's written
+count through the release choice to the cache's read address output. Before
+the cache's data banks took their read select straight to the macro pins,
+that output reached the falling-edge copies of the banks with half a period
+and failed in the top, by an estimate made outside the make targets from
+the reorder buffer's netlist with the scratchpad's counters and the bank
+pins as the top drives and loads them.
+The index unit's worst path runs between two registers of the row stage, the
+command processor's and the issuer's from an input port, and the
+dequantizer's from the reorder buffer's piece into the first-stage operand
+register. The scratchpad's worst path runs from its read-chunk input to the
+falling-edge enable copy of one RAM wrapper, which has half a period. The
+pooling unit's worst path runs from the weight bits of the dequantizer's
+output into the first multiplier stage. Its common enable `pool_pipe_en` is
+a flop output and reaches every enabled flop of the unit through the buffer
+tree. The operand select of the 64 pooling multipliers is registered in a
+copy for every lane, and the reciprocal in a copy for every group of eight
+lanes, which takes its select from the copy of its first lane, so that no
+select drives more than eight multipliers. The dequantizer has one 24 by 8
+multiplier a lane for the code times the scale, where a full FP32 multiplier
+a lane gave 495,814 cells and +852.6 ps.
 
 ### Layout
 
@@ -196,7 +218,9 @@ that the pinned hot-row cache changed the RTL of the runs `cmd`, `issue`,
 cache itself. The
 designs of the runs marked proved unchanged were laid out on earlier sources,
 and `make layout-equiv` proves their RTL unchanged since the commit that
-recorded their figures.
+recorded their figures. The run `flat` was laid out before the RAM wrapper
+gained its `DIRECT_SELECT` parameter, which the flatten unit does not set,
+and no proof covers it yet.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -210,14 +234,14 @@ recorded their figures.
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
-| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | current |
+| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, before `DIRECT_SELECT` |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | earlier, proved unchanged |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
-| `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | current, with FP8 tables |
+| `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
 | `cmd` | `fsh_cmd` | default build | 34,547 | 0 | 5162.6 | 1101.9 | 44.3 | 1325.3 | 36.9 | 0 | 0 | 73 | current, with FP8 tables |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | current |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | current |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | earlier, proved unchanged |
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
