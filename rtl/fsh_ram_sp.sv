@@ -3,7 +3,10 @@
 module fsh_ram_sp #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
+    // Only the macro branch reads it
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit DIRECT_SELECT = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
