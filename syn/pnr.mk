@@ -70,6 +70,8 @@ PNR_DESIGN_fp32_mul  = fsh_fp32_mul
 PNR_PARAMS_fp32_mul  =
 PNR_DESIGN_fp32_add  = fsh_fp32_add
 PNR_PARAMS_fp32_add  =
+PNR_DESIGN_hot       = fsh_hot
+PNR_PARAMS_hot       =
 
 # ORFS call for one run
 pnr_orfs = FSH_LAYOUT=1 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
@@ -120,7 +122,7 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag issue ow ia idx_row hot
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag ow ia deq hot
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
@@ -130,10 +132,9 @@ LAYOUT_EQUIV_TIMEOUT ?= 1800
 LAYOUT_EQUIV_BASE_fp32_add ?= 4388fa4
 LAYOUT_EQUIV_BASE_fp32_mul ?= 4388fa4
 LAYOUT_EQUIV_BASE_idx_bag  ?= 4388fa4
-LAYOUT_EQUIV_BASE_issue    ?= 4388fa4
 LAYOUT_EQUIV_BASE_ow       ?= 7a479fc
 LAYOUT_EQUIV_BASE_ia       ?= 7a479fc
-LAYOUT_EQUIV_BASE_idx_row  ?= 8820cbe
+LAYOUT_EQUIV_BASE_deq      ?= 085e32a
 LAYOUT_EQUIV_BASE_hot      ?= e6d46d2
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
