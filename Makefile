@@ -41,16 +41,17 @@ include dv/formal/formal.mk
 -include syn/syn.mk
 -include syn/pnr.mk
 
-# Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal
-KNOWN_FAIL :=
+# Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal. Gather with hits
+# misses its target with the row table full (see the known issues)
+KNOWN_FAIL := measure-hot
 
 TEST_JOBS ?= 4
 
-# Start test-top first, because it builds the tb_top that test-top-directed and
-# measure-overlap share. Start those two late, so they do not hold a slot while they
-# wait for the build.
+# Start test-top first, because it builds the tb_top that test-top-directed and the
+# measurements share. Start those late, so they do not hold a slot while they wait
+# for the build.
 TEST_EARLY := top cmd idx rob
-TEST_LATE  := top-directed measure
+TEST_LATE  := top-directed measure measure-hot
 TEST_ORDER  = $(filter $(TEST_EARLY),$(TESTS)) $(filter $(TEST_LATE),$(TESTS)) \
               $(filter-out $(TEST_EARLY) $(TEST_LATE),$(TESTS))
 

@@ -8,10 +8,11 @@ COV_PLAN       := doc/verification.rst
 COV_MIN        := 90
 
 # Builds of tb_top that are instrumented in a coverage run. A build left out
-# runs plain, and so do the measurements when the default build is left out.
+# runs plain, and so do the measurements on it.
 COV_TOP_BUILDS ?= $(TOP_BUILDS)
 COV_TOP_PLAIN   = $(filter-out $(COV_TOP_BUILDS),$(TOP_BUILDS))
-COV_MEASURE     = $(if $(filter default,$(COV_TOP_PLAIN)),measure-gather measure-overlap)
+COV_MEASURE     = $(if $(filter default,$(COV_TOP_PLAIN)),measure-gather measure-overlap) \
+                  $(if $(filter small,$(COV_TOP_PLAIN)),measure-hot)
 
 VLT_FLAGS_PLAIN := $(VLT_FLAGS)
 VLT_RUN_PLAIN   := $(VLT_RUN)

@@ -318,6 +318,8 @@ def run_name(path):
 def group_of(run):
     if run.startswith("top-directed-run-"):
         return "top-directed"
+    if run.startswith("measure-hot"):
+        return "measure-hot"
     if run.startswith("measure-"):
         return "measure"
     return run.removeprefix("test-")

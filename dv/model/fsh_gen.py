@@ -290,7 +290,8 @@ def expand_tables(specs):
         else:
             share = {"same_as": first["same_as"]} if "same_as" in first else {}
         for _ in range(count - 1):
-            copy = {key: first[key] for key in ("format", "bag_len", "bag_lengths", "bags", "values") if key in first}
+            copy = {key: first[key] for key in ("format", "bag_len", "bag_lengths", "bags", "values", "pinned_rows",
+                                                "pinned_share") if key in first}
             copy.update(share)
             out.append(copy)
     return out
@@ -490,7 +491,10 @@ class CaseBuilder:
             else:
                 low, high = tspec.get("bag_len", [0, 8])
                 lengths = [int(rng.integers(low, high + 1)) for _ in range(batch)]
-            bags = [list(rng.integers(0, max(rows, 1), n)) for n in lengths]
+            if "pinned_rows" in tspec:
+                bags = [self.pinned_bag(tspec, rows, n) for n in lengths]
+            else:
+                bags = [list(rng.integers(0, max(rows, 1), n)) for n in lengths]
         if len(bags) != batch:
             raise CaseError("a table needs one bag per sample")
         indices = [i for bag in bags for i in bag]
@@ -531,6 +535,16 @@ class CaseBuilder:
         for name, value in tspec.get("entry", {}).items():
             setattr(entry, "fmt" if name == "format" else name, parse_int(value))
         return entry
+
+    def pinned_bag(self, tspec, rows, length):
+        """A bag whose given share of lookups falls in the first rows of the table, the ones a
+        pin job names, and the rest in the rows after them, in random order."""
+        pinned = parse_int(tspec["pinned_rows"])
+        if not 0 < pinned < rows:
+            raise CaseError(f"pinned_rows {pinned} must leave rows of a table of {rows} on both sides")
+        hits = int(round(float(tspec.get("pinned_share", 1.0)) * length))
+        bag = np.concatenate([self.rng.integers(0, pinned, hits), self.rng.integers(pinned, rows, length - hits)])
+        return [int(i) for i in self.rng.permutation(bag)]
 
     def set_codes(self, data, items, fmt, dim, rows):
         """Place given FP8 codes at given rows and lanes."""
@@ -620,8 +634,12 @@ class CaseBuilder:
         items = []
         for item in spec.get("entries", []):
             if "rows" in item:
+                rows = item["rows"]
+                if isinstance(rows, dict):
+                    first = parse_int(rows.get("first", 0))
+                    rows = range(first, first + parse_int(rows["count"]))
                 items += [{**{key: value for key, value in item.items() if key != "rows"}, "row": row}
-                          for row in item["rows"]]
+                          for row in rows]
             else:
                 items.append(item)
         entries = [self.resolve_entry(item) for item in items]

@@ -287,15 +287,34 @@ module tb_top
   logic perf_piece_valid;
   fmt_e perf_piece_fmt;
   logic perf_piece_empty;
+  int unsigned perf_row_entries;
+  logic perf_alloc_valid;
+  rob_alloc_t perf_alloc;
+  logic [NUM_RD_PORTS-1:0] perf_burst_valid;
+  rob_burst_t [NUM_RD_PORTS-1:0] perf_burst;
 
 `ifdef FSH_PERF_NETS
   assign perf_piece_valid = u_dut.rob_deq_valid && u_dut.pool_pipe_en;
   assign perf_piece_fmt   = u_dut.rob_deq_piece.ctl.fmt;
   assign perf_piece_empty = u_dut.rob_deq_piece.ctl.empty;
+
+  // Row-table occupancy from the issuer's entry credit
+  assign perf_row_entries = ROB_ENTRIES - int'(u_dut.u_issue.entry_credit_q);
+
+  // Allocations and ID-table writes that time the missed rows
+  assign perf_alloc_valid = u_dut.issue_rob_alloc_valid;
+  assign perf_alloc       = u_dut.issue_rob_alloc;
+  assign perf_burst_valid = u_dut.issue_rob_burst_valid;
+  assign perf_burst       = u_dut.issue_rob_burst;
 `else
   assign perf_piece_valid = 1'b0;
   assign perf_piece_fmt   = FMT_FP32;
   assign perf_piece_empty = 1'b1;
+  assign perf_row_entries = 0;
+  assign perf_alloc_valid = 1'b0;
+  assign perf_alloc       = '0;
+  assign perf_burst_valid = '0;
+  assign perf_burst       = '0;
 `endif
 
   tb_perf_mon #(
@@ -306,9 +325,15 @@ module tb_top
       .piece_valid(perf_piece_valid),
       .piece_fmt  (perf_piece_fmt),
       .piece_empty(perf_piece_empty),
+      .row_entries(perf_row_entries),
+      .alloc_valid(perf_alloc_valid),
+      .alloc      (perf_alloc),
+      .burst_valid(perf_burst_valid),
+      .burst      (perf_burst),
       .rvalid     (m_axi_rd_rvalid),
       .rready     (m_axi_rd_rready),
-      .rid        (m_axi_rd_rid)
+      .rid        (m_axi_rd_rid),
+      .rlast      (m_axi_rd_rlast)
   );
 
   // Cache events judged by the testbench, each set once it has been seen

@@ -186,13 +186,15 @@ $(TOP_DIRECTED_RUNS): top-directed-run/%:
 	@echo "top-directed: $*: running"
 	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*)
 
-# Performance measurements on the shared default build
-.PHONY: measure measure-gather measure-overlap test-measure
-measure: measure-gather measure-overlap
+# Performance measurements on the shared default build, and gather with hits on the small build
+.PHONY: measure measure-gather measure-overlap measure-hot test-measure test-measure-hot
+measure: measure-gather measure-overlap measure-hot
 
-# The measurements also run with the test groups, so a missed target fails CI
-TESTS += measure
-test-measure: measure
+# The measurements also run with the test groups, so a missed target fails CI. Gather with hits
+# is a group of its own, so that it can be listed in KNOWN_FAIL without hiding the others
+TESTS += measure measure-hot
+test-measure: measure-gather measure-overlap
+test-measure-hot: measure-hot
 
 measure-overlap: top-build/default
 	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
@@ -221,3 +223,50 @@ measure-gather: top-build/default
 	grep -q '^PASS' $(GATHER_DIR)/run/result || failed="$$failed BF16"; \
 	if ! grep -q '^PASS' $(GATHER_DIR)/fp8/result || [ -z "$$fp8" ]; then failed="$$failed FP8"; fi; \
 	if [ -n "$$failed" ]; then echo "measure-gather: FAILED:$$failed"; exit 1; fi
+
+# Gather with hits on the small build, then the same gather with the cache emptied first, which
+# has no target of its own. A miss with the row table full also prints the architecture's
+# estimate of the entries the run needs
+MEASURE_HOT_DIR    := $(BUILD)/measure-hot/small
+MEASURE_HOT_FIGURE  = sed -n 's/^measure: $(1) //p' $(MEASURE_HOT_DIR)/$(2)/run.log 2>/dev/null
+MEASURE_HOT_BURSTS  = sed -n 's/^measure: row bursts \([0-9]*\) issued, \([0-9]*\) predicted .*/\$(1)/p' \
+                      $(MEASURE_HOT_DIR)/$(2)/run.log 2>/dev/null
+
+measure-hot: top-build/small
+	@if [ "$$(cat $(TOP_BUILD)/small/build.rc)" != 0 ]; then \
+	  tail -n 30 $(TOP_BUILD)/small/build.log; echo "measure-hot: build failed"; fi
+	@echo "measure-hot: running measure_hot"
+	@$(call top_run_case,$(MEASURE_HOT_DIR)/pin,$(TOP_BUILD)/small,measure_hot,measure-hot)
+	@echo "measure-hot: running measure_hot_nopin"
+	@$(call top_run_case,$(MEASURE_HOT_DIR)/nopin,$(TOP_BUILD)/small,measure_hot_nopin,measure-hot nopin)
+	@failed=""; \
+	for run in pin nopin; do \
+	  case $$run in pin) label="75% of lookups to pinned rows";; *) label="no pinned rows";; esac; \
+	  rate=$$($(call MEASURE_HOT_FIGURE,gather into the pooling unit,$$run)); \
+	  peak=$$($(call MEASURE_HOT_FIGURE,row table peak occupancy,$$run)); \
+	  echo "measure-hot: $$label, into the pooling unit: $${rate:-not measured}"; \
+	  echo "measure-hot: $$label, row table peak occupancy: $${peak:-not measured}"; \
+	  grep -q '^PASS' $(MEASURE_HOT_DIR)/$$run/result || failed="$$failed $$run"; \
+	  if [ -z "$$rate" ] || [ -z "$$peak" ]; then failed="$$failed $$run/figures"; fi; \
+	done; \
+	pin=$$($(call MEASURE_HOT_BURSTS,1,pin)); nopin=$$($(call MEASURE_HOT_BURSTS,1,nopin)); \
+	pin_model=$$($(call MEASURE_HOT_BURSTS,2,pin)); nopin_model=$$($(call MEASURE_HOT_BURSTS,2,nopin)); \
+	if [ -n "$$pin" ] && [ -n "$$nopin" ] && [ -n "$$pin_model" ] && [ -n "$$nopin_model" ]; then \
+	  echo "measure-hot: row bursts saved $$((nopin - pin)) ($$nopin without pins, $$pin with)," \
+	       "model $$((nopin_model - pin_model)) ($$nopin_model, $$pin_model)"; \
+	else echo "measure-hot: row bursts not measured"; failed="$$failed bursts"; fi; \
+	peak=$$($(call MEASURE_HOT_FIGURE,row table peak occupancy,pin)); \
+	if grep -q 'misses the target' $(MEASURE_HOT_DIR)/pin/run.log 2>/dev/null && [ -n "$$peak" ] && \
+	   [ "$$(echo "$$peak" | cut -d' ' -f1)" = "$$(echo "$$peak" | cut -d' ' -f3)" ]; then \
+	  latency=$$($(call MEASURE_HOT_FIGURE,missed rows arrive,pin) | cut -d' ' -f1); \
+	  if [ -n "$$latency" ]; then \
+	    echo "measure-hot: the target is missed with the row table full, where the architecture's" \
+	         "estimate 0.9 x (L + 52) gives $$(awk "BEGIN { printf \"%.0f\", 0.9 * ($$latency + 52) }")" \
+	         "entries at L = $$latency cycles"; \
+	  else echo "measure-hot: the target is missed with the row table full, L not measured"; \
+	    failed="$$failed latency"; fi; \
+	  echo "measure-hot: row table mean occupancy $$($(call MEASURE_HOT_FIGURE,row table mean occupancy,pin))"; \
+	fi; \
+	echo "measure-hot: $$(cat $(MEASURE_HOT_DIR)/pin/time 2>/dev/null) with pins," \
+	     "$$(cat $(MEASURE_HOT_DIR)/nopin/time 2>/dev/null) without"; \
+	if [ -n "$$failed" ]; then echo "measure-hot: FAILED:$$failed"; exit 1; fi
