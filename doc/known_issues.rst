@@ -221,6 +221,13 @@ Tests
    * - The 2 by 2 array has no top-level build
      - ``ARRAY_N`` 2 is run by ``test-ia``, ``test-spad`` and the formal
        proofs only.
+   * - The gather measurements read the issuer's entry credit
+     - The row-table occupancy comes from ``entry_credit_q`` inside
+       ``fsh_issue`` by a hierarchical reference, so a ``tb_top`` with a
+       netlist of the issuer does not build, and a credit that drifts from
+       the table it counts is not seen by the measurement. L is taken at the
+       read port, a few cycles before the row's arrival in the reorder
+       buffer.
    * - The row-burst assertion cannot catch a wrong row size
      - ``a_row_burst_beats`` checks every row burst against the beats that
        the reorder buffer was given for its row, but both take the count
@@ -337,11 +344,16 @@ not been done yet, so the items below are open.
        only when the chunk is the bag's last. ``ECC_UE`` is still reported.
        The directed cases flip codewords at D up to 64 only, so no test
        shows it yet. This is a wrong result under an uncorrectable error.
-   * - Gather with hits is not measured
-     - The architecture's target (small build, BF16 rows at D = 64, 75% of
-       lookups to pinned rows, at least 90% of 128 bytes a cycle into
-       pooling) has no measurement run yet, and neither has the peak
-       row-table occupancy it asks for.
+   * - Gather with hits misses its target
+     - ``make measure-hot`` gives 0.839 of 128 bytes a cycle into pooling
+       against the target of 0.90 (small build, BF16 rows at D = 64, 75%
+       of lookups to pinned rows). The row table limits it. Its peak is 256
+       of 256 entries, it holds 255.2 on average, and an entry is held
+       303.5 cycles. The architecture's estimate 0.9 x (L + 52) gives only
+       230 entries at the measured L of 204.1 cycles. If entries were held
+       as long at the target rate, about 273 would be needed. Enlarging the
+       row table is a design change. ``test-measure-hot`` is listed in
+       ``KNOWN_FAIL``, so CI reports the miss and does not fail on it.
    * - Bit-exact share not measured again with pin jobs
      - ``make regress`` draws pin and unpin jobs but has not been run over a
        seed range on the sources with the cache. CI runs its seeds of

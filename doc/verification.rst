@@ -85,7 +85,7 @@ shared ``tb_top`` builds are rebuilt when the Verilator flags change.
 
 The three ``tb_top`` builds named in ``COV_TOP_BUILDS`` (all of them unless
 you set it) are instrumented, and the measurements run on the instrumented
-default build. The top level on the macro models runs on a plain build of
+default and small builds. The top level on the macro models runs on a plain build of
 its own and is not counted. The macro branches of the RAM wrappers are
 reached by ``test-macros``.
 
@@ -758,7 +758,10 @@ BF16, D = 128               0.991             0.987             0.90
 FP8 E4M3, D = 256           0.498             0.498             none
 ==========================  ================  ================  =============
 
-The figures are in units of 128 bytes a cycle, from ``make measure-gather``.
+The figures are in units of 128 bytes a cycle, from ``make measure-gather``,
+and were measured before the pinned hot-row cache. On the sources with the
+cache the BF16 run gives 0.984 into the pooling unit and 0.986 at the read
+ports, and the FP8 run 0.498 at both.
 The FP8 run delivered 16,448 pieces into the pooling unit, about one a
 cycle.
 
@@ -968,6 +971,52 @@ and without scenarios, the generator wrote 381 pin and unpin jobs, some of
 them rejected. Their entries were taken without error 3,008 times, as
 duplicates 580 times, and failed with ``DESC_INVALID`` 28 times, ``RD_ERR``
 36 times and ``HOT_FULL`` 73 times.
+
+Gather with hits
+----------------
+
+``make measure-hot`` runs the cache's gather target on the small build. A
+pin job pins rows 0 to 127 of a BF16 table of 1,024 rows at D = 64. A gather
+job with ``flags[6]`` then reads 16 samples of eight features from that
+table with 32 lookups a bag, 24 of them to the pinned rows and 8 to the
+others, in random order (``measure_hot``). Reads take 190 to 210 cycles,
+return out of order and see 10% address stalls, as in
+``make measure-gather``. The same case with an unpin-all job in place of the
+pin job (``measure_hot_nopin``) gives the figures without hits on the same
+gather job. Both runs compare every output byte, completion entry and row
+burst with the reference model.
+
+The monitor reads the row-table occupancy from the issuer's entry credit
+(``entry_credit_q``) in every cycle. It takes L, the latency of a missed
+row, from the allocation message to the last beat of the row's last burst
+at the read port, following the row by its entry and its burst IDs. The
+mean occupancy and the allocation rate are taken over the same middle of
+the run as the gather rate, and their ratio is the mean time an entry is
+held (Little's law).
+
+===============================  ================  ================
+Figure                           With pins         Without pins
+===============================  ================  ================
+Into the pooling unit            0.839             0.307
+At the read port                 0.213             0.307
+Row bursts, issued and model     1,040             4,112
+Peak row-table occupancy         256 of 256        116 of 256
+Cycles with the table full       750               0
+Mean row-table occupancy         255.2             72.3
+Allocations a cycle              0.841             0.307
+Cycles an entry is held          303.5             235.6
+Mean L                           204.1             205.4
+===============================  ================  ================
+
+The rates are in units of 128 bytes a cycle and the other figures in
+entries or cycles, all from ``make measure-hot``. The cycles with the table
+full are counted over the whole run. Pinning saves 3,072 row bursts, which
+is the model's figure. The run with pins misses the target of 0.90 with the
+row table held full. There an entry is held 303.5 cycles, about L + 99,
+where the architecture's estimate of 0.9 x (L + 52) entries assumes L + 52
+and gives 230 entries, fewer than the table's 256. If entries were held as
+long at the target rate, it would take about 273 entries. Without hits, the
+one read port's 64 IDs bound the gather at about 64 rows in 205 cycles.
 
 Cover points
 ------------
