@@ -1018,6 +1018,10 @@ and gives 230 entries, fewer than the table's 256. If entries were held as
 long at the target rate, it would take about 273 entries. Without hits, the
 one read port's 64 IDs bound the gather at about 64 rows in 205 cycles.
 
+The two runs simulate 10,301 and 15,114 cycles. With the small build's
+``tb_top`` already built by ``test-top``, ``test-measure-hot`` took 14 s of
+wall time and 13 s of CPU time on a shared machine.
+
 Cover points
 ------------
 
