@@ -141,6 +141,41 @@ chosen by free space. Each port's data store is four banks of 512-bit beats
 (beat address mod 4), and a row occupies consecutive beat addresses, so any
 three consecutive beats of a row can be read in one cycle.
 
+Row-table size
+--------------
+
+The row table has 512 entries (``ROB_ENTRIES``). Entries are freed in
+allocation order, so an entry is held until every older entry has been
+released, which is well beyond the latency of its own row. In a gather with
+hits the index fetch runs ahead through the pinned rows and can keep the
+table full, and the table size then sets the rate. The table below gives the rate
+into pooling of the cache's gather target (small build, BF16 rows at D = 64,
+75% of lookups to pinned rows, 190 to 210 cycles of memory latency), as
+measured by ``make measure-hot``. The 320 and 384 rows were measured on
+copies of the design whose entry credit was limited to that count.
+
+=======  ===========================  ==================  ===================
+Entries  Into pooling (target 0.90)   Mean occupancy      Cycles held
+=======  ===========================  ==================  ===================
+256      0.839                        255.2               303.5
+320      0.914                        319.0               349.1
+384      0.971                        380.9               390.0
+512      0.978                        412.1               412.2
+=======  ===========================  ==================  ===================
+
+At 256 entries an entry is held about L + 99 cycles, where L (204 cycles
+here) runs from allocation to the arrival of a missed row. At 512 entries
+the issuer allocates one row a cycle and the table does not fill in this
+run (its peak is 445), so the release side sets the rate. Entry numbers are
+free-running pointers, so the size must be a power of two, and 512 is the
+smallest such size that meets the target. Compared with 256 entries it
+doubles the RAMs indexed by entry, which are the row fields (512 x 55), the
+scale and bias of hits (512 x 64) and the scale and bias of missed rows
+(512 x 64 a port). Each of them now takes four ``fakeregfile_128x64``
+macros instead of two. The free table (512 x 7) and the arrival and release
+flags stay in flops, and the entry credit and every entry number are one bit
+wider.
+
 Window admission
 ----------------
 

@@ -58,7 +58,7 @@ package fsh_pkg;
   localparam int CTRL_MAX_BEATS = 16;
 
   // Reorder buffer and row requests
-  localparam int ROB_ENTRIES = 256;
+  localparam int ROB_ENTRIES = 512;
   localparam int ROB_ENTRY_W = $clog2(ROB_ENTRIES);
   localparam int ROB_LINES = 256;
   localparam int ROW_BEATS_MAX = 17;

@@ -28,7 +28,7 @@ Neither unit computes a row size of its own.
 =====================  ==============  ===========================================
 Credit                 Reset value     Returned by
 =====================  ==============  ===========================================
-row-table entries      256             entry free, in allocation order
+row-table entries      512             entry free, in allocation order
 data-store beats       512 a port      entry free, with the row's port and beats
 row-burst IDs          IDS_PER_PORT    ID free, on the burst's RLAST
 =====================  ==============  ===========================================
@@ -177,8 +177,9 @@ Window admission
 Bag tokens wait in a 256-entry queue, then take one of four window slots
 in bag order. The queue is a ``fsh_ram_1r1w`` with two output registers, so
 a token takes three cycles to pass an empty queue. It holds enough tokens
-for the index fetch to run ahead by the 256 row-table entries with short
-bags. The reorder buffer numbers samples itself. The serial starts at 0
+for the index fetch to fill the 512 row-table entries with bags of two rows
+or more. With bags of one row the queue, not the row table, limits how far
+the index fetch runs ahead. The reorder buffer numbers samples itself. The serial starts at 0
 after reset and advances at every bag whose feature is 0, which you must
 therefore send first in every sample. The oldest slot not yet admitted is
 admitted when all of the following hold in the same cycle:
