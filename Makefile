@@ -41,9 +41,8 @@ include dv/formal/formal.mk
 -include syn/syn.mk
 -include syn/pnr.mk
 
-# Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal. Gather with hits
-# misses its target with the row table full (see the known issues)
-KNOWN_FAIL := measure-hot
+# Tests listed in KNOWN_FAIL still run; their failure is reported, not fatal
+KNOWN_FAIL :=
 
 TEST_JOBS ?= 4
 

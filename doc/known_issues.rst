@@ -60,8 +60,9 @@ Timing and sign-off
        that fan out to all 64 lanes (the common enable, the row scale into every
        lane's operand register and the multiplier operands).
    * - The reorder buffer and index unit are laid out only as their submodules
-     - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs,
-       and ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
+     - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs
+       with a row table of 256 entries, and more at the present 512, and
+       ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
        table sizes are package constants. Logic in ``fsh_rob`` and ``fsh_idx``
        themselves (for example the ID free table and the order FIFO) is not
        laid out.
@@ -344,16 +345,6 @@ not been done yet, so the items below are open.
        only when the chunk is the bag's last. ``ECC_UE`` is still reported.
        The directed cases flip codewords at D up to 64 only, so no test
        shows it yet. This is a wrong result under an uncorrectable error.
-   * - Gather with hits misses its target
-     - ``make measure-hot`` gives 0.839 of 128 bytes a cycle into pooling
-       against the target of 0.90 (small build, BF16 rows at D = 64, 75%
-       of lookups to pinned rows). The row table limits it. Its peak is 256
-       of 256 entries, it holds 255.2 on average, and an entry is held
-       303.5 cycles. The architecture's estimate 0.9 x (L + 52) gives only
-       230 entries at the measured L of 204.1 cycles. If entries were held
-       as long at the target rate, about 273 would be needed. Enlarging the
-       row table is a design change. ``test-measure-hot`` is listed in
-       ``KNOWN_FAIL``, so CI reports the miss and does not fail on it.
    * - Bit-exact share not measured again with pin jobs
      - ``make regress`` draws pin and unpin jobs but has not been run over a
        seed range on the sources with the cache. CI runs its seeds of
@@ -364,8 +355,13 @@ not been done yet, so the items below are open.
        ``fsh_idx``, ``fsh_rob`` and ``fsh_rob_win`` and the package types
        they share, so their synthesis rows, the linked top and the layout
        runs ``cmd``, ``issue``, ``idx_row`` and ``rob_win`` were made on
-       sources before the cache. The stage timing of the cache is by
-       reasoning only.
+       sources before the cache. The row table was then enlarged from 256 to
+       512 entries, which doubles the entry-indexed RAMs and flag arrays of
+       ``fsh_rob``, ``fsh_rob_rport`` and ``fsh_rob_win`` and widens the
+       entry numbers of ``fsh_issue``. The arrival flags are read through
+       512-way multiplexers in the cycle of a row's last beat and of the
+       release lookup, and neither these paths nor the macro count have been
+       synthesized. The stage timing of the cache is by reasoning only.
    * - Cache read path decodes in the release cycle
      - The eight SECDED decoders of each data-store bank sit between the
        bank's read data and the reorder buffer's release register, in the

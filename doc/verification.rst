@@ -997,30 +997,36 @@ held (Little's law).
 ===============================  ================  ================
 Figure                           With pins         Without pins
 ===============================  ================  ================
-Into the pooling unit            0.839             0.307
-At the read port                 0.213             0.307
+Into the pooling unit            0.978             0.307
+At the read port                 0.253             0.307
 Row bursts, issued and model     1,040             4,112
-Peak row-table occupancy         256 of 256        116 of 256
-Cycles with the table full       750               0
-Mean row-table occupancy         255.2             72.3
-Allocations a cycle              0.841             0.307
-Cycles an entry is held          303.5             235.6
-Mean L                           204.1             205.4
+Peak row-table occupancy         445 of 512        116 of 512
+Cycles with the table full       0                 0
+Mean row-table occupancy         412.1             72.3
+Allocations a cycle              1.000             0.307
+Cycles an entry is held          412.2             235.6
+Mean L                           204.3             205.4
 ===============================  ================  ================
 
 The rates are in units of 128 bytes a cycle and the other figures in
 entries or cycles, all from ``make measure-hot``. The cycles with the table
 full are counted over the whole run. Pinning saves 3,072 row bursts, which
-is the model's figure. The run with pins misses the target of 0.90 with the
-row table held full. There an entry is held 303.5 cycles, about L + 99,
-where the architecture's estimate of 0.9 x (L + 52) entries assumes L + 52
-and gives 230 entries, fewer than the table's 256. If entries were held as
-long at the target rate, it would take about 273 entries. Without hits, the
-one read port's 64 IDs bound the gather at about 64 rows in 205 cycles.
+is the model's figure. The run with pins meets the target of 0.90. The
+issuer allocates one row a cycle and the table does not fill, so the
+occupancy grows through the run and the hold time is not a steady-state
+figure. Without hits, the one read port's 64 IDs bound the gather at about
+64 rows in 205 cycles.
 
-The two runs simulate 10,301 and 15,114 cycles. With the small build's
-``tb_top`` already built by ``test-top``, ``test-measure-hot`` took 14 s of
-wall time and 13 s of CPU time on a shared machine.
+The table counts as full only in cycles in which the entry credit is 0. A
+freed entry reaches the credit in the cycle after its release and is taken
+again in the next cycle, so a table that stays saturated shows a credit of
+1 in most cycles and 0 only after a cycle without a free. With 256 entries
+the run with pins held a mean of 255.2 entries while the credit was 0 in
+only 750 cycles.
+
+The two runs simulate 9,634 and 15,114 cycles. With the small build's
+``tb_top`` already built, ``make measure-hot`` ran them in 2.9 s and 4.8 s
+of wall time on a shared machine.
 
 Cover points
 ------------

@@ -44,9 +44,9 @@ arrays, and `test-top-macros` runs the top level on the macro models.
 Release 1.0 has every feature in the table below except the FP8 tables and
 the pinned hot-row cache, which were built after it as the first two of the
 later features. The cache is built and tested but not yet closed. Its gather
-target is missed with the row table full (see Measured results), its
-synthesis, layout, formal proof and mutant rows are open items of the known
-issues, and the figures below were measured before it unless a row says
+target is met after the row table was enlarged to 512 entries (see Measured
+results). Its synthesis, layout, formal proof and mutant rows are open items
+of the known issues, and the figures below were measured before it unless a row says
 otherwise. It meets the
 four targets in simulation, and passes lint, the tests, coverage, the formal
 proofs and the mutants. Every unit and the linked top meet setup at
@@ -76,8 +76,8 @@ hang.
 |---|---|---|---|
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`) |
 | Gather | at least 90% of 128 bytes a cycle | 99.1% into the pooling unit, 98.7% at the read ports, and on the sources with the cache 98.4% and 98.6%. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather` |
-| Gather with hits | at least 90% of 128 bytes a cycle into pooling on the small build, BF16 rows at D = 64, 75% of lookups to pinned rows | missed: 83.9%, with the row table at 256 of its 256 entries (255.2 on average). Without pinned rows 30.7%, with a peak of 116 entries. Pinning saved 3,072 of 4,112 row bursts, as the model predicts. Measured with the cache | `make measure-hot` |
-| Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000) | `make measure-overlap` |
+| Gather with hits | at least 90% of 128 bytes a cycle into pooling on the small build, BF16 rows at D = 64, 75% of lookups to pinned rows | met: 97.8%, with a peak of 445 of the row table's 512 entries. Without pinned rows 30.7%, with a peak of 116 entries. Pinning saved 3,072 of 4,112 row bursts, as the model predicts. Measured with the cache | `make measure-hot` |
+| Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | 1280.2 cycles a sample against 1280 (1.000), and on the present sources with the cache and the 512-entry row table 1280.7 (1.001) | `make measure-overlap` |
 | Bit-exact results | at least 99% of jobs | With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 7 listed exclusions, 83 of 83 cover points and bins, with every tb_top build instrumented, with the FP8 tables | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag (39,120 rows in 39,126 cycles, the idle cycles at the change between the run's two jobs) | `make test-idx` |
@@ -85,7 +85,8 @@ hang.
 K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
 gather and overlap runs use BF16 rows, a memory latency of 190 to 210 cycles,
 random out-of-order return and 10% ready stalls. The test plan gives the
-figures of the gather with hits and the row table's part in its miss.
+figures of the gather with hits, and the microarchitecture gives the rate
+at each row-table size that was measured.
 
 ### Synthesis
 
@@ -121,7 +122,9 @@ The command processor, index fetch, reorder buffer and dequantizer were
 synthesized again after the FP8 tables were added, and their rows give
 those runs. The pinned hot-row cache is not in this table. It
 changed the command processor, the issuer, the index fetch and the reorder
-buffer, whose rows were synthesized on sources before it. The top was linked from the unit netlists of release 1.0 and
+buffer, whose rows were synthesized on sources before it. The row table
+was then enlarged from 256 to 512 entries, which changes the issuer and the
+reorder buffer again and has not been synthesized either. The top was linked from the unit netlists of release 1.0 and
 was not linked again. In the dequantizer the FP8 conversion adds 2,987
 cells, and its worst path runs from the granule select of the reorder
 buffer's piece into the first-stage operand register.
@@ -195,8 +198,9 @@ elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
 means that the run was laid out on the present RTL of its design, except
 that the pinned hot-row cache changed the RTL of the runs `cmd`, `issue`,
-`idx_row` and `rob_win` after they were laid out, and no run holds the
-cache itself. The
+`idx_row` and `rob_win` after they were laid out, the 512-entry row table
+changed `issue`, `rob_win` and `rob_rport` after they were laid out, and no
+run holds the cache itself. The
 designs of the runs marked proved unchanged were laid out on earlier sources,
 and `make layout-equiv` proves their RTL unchanged since the commit that
 recorded their figures.
@@ -309,7 +313,7 @@ the dequantizer test was added, took 4,031 s (67 minutes).
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, small and mid builds. Waivers and their reasons are in `rtl/lint.vlt` or inline. |
-| `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in, at the ci share of the sized tests. A group listed in `KNOWN_FAIL` in the Makefile (now `measure-hot`) still runs, and its failure is reported but not counted. |
+| `make test` | Every test group below, from random initial state on fixed seeds, with the bound checkers compiled in, at the ci share of the sized tests. A group listed in `KNOWN_FAIL` in the Makefile (now none) still runs, and its failure is reported but not counted. |
 | `make test-full` | `make test` with the sized tests at their full size (`TEST_SIZE=full`). Outside CI. |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Every tb_top build is instrumented (`COV_TOP_BUILDS`), and the top level on the macro models runs plain. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
@@ -339,7 +343,7 @@ the dequantizer test was added, took 4,031 s (67 minutes).
 | `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
 | `test-top-directed` | the directed cases of the design review table and the interface corner cases, the hot-row cache cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
 | `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails. The gather run also measures FP8 rows, which have no target. |
-| `test-measure-hot` | the gather target with hits on the small build and the same gather without pinned rows (`make measure-hot`), with the row bursts saved and the peak row-table occupancy of both runs; a missed target fails, and the group is listed in `KNOWN_FAIL` while the target is missed |
+| `test-measure-hot` | the gather target with hits on the small build and the same gather without pinned rows (`make measure-hot`), with the row bursts saved and the peak row-table occupancy of both runs; a missed target fails |
 
 The reference model (`dv/model/fsh_model.py`) is written from the interface
 specification. onnxruntime runs the same jobs as a Gather, ReduceSum,
