@@ -46,11 +46,11 @@ KNOWN_FAIL :=
 
 TEST_JOBS ?= 4
 
-# Start test-top first, because it builds the tb_top that test-top-directed and
-# measure-overlap share. Start those two late, so they do not hold a slot while they
-# wait for the build.
+# Start test-top first, because it builds the tb_top that test-top-directed and the
+# measurements share. Start those late, so they do not hold a slot while they wait
+# for the build.
 TEST_EARLY := top cmd idx rob
-TEST_LATE  := top-directed measure
+TEST_LATE  := top-directed measure measure-hot
 TEST_ORDER  = $(filter $(TEST_EARLY),$(TESTS)) $(filter $(TEST_LATE),$(TESTS)) \
               $(filter-out $(TEST_EARLY) $(TEST_LATE),$(TESTS))
 

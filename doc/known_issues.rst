@@ -60,8 +60,9 @@ Timing and sign-off
        that fan out to all 64 lanes (the common enable, the row scale into every
        lane's operand register and the multiplier operands).
    * - The reorder buffer and index unit are laid out only as their submodules
-     - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs,
-       and ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
+     - ``fsh_rob`` is 70,372 cells and 40 macros at one read port and four IDs
+       with a row table of 256 entries, and more at the present 512, and
+       ``fsh_idx`` 93,043 cells and 36 macros at any build, because their
        table sizes are package constants. Logic in ``fsh_rob`` and ``fsh_idx``
        themselves (for example the ID free table and the order FIFO) is not
        laid out.
@@ -221,6 +222,13 @@ Tests
    * - The 2 by 2 array has no top-level build
      - ``ARRAY_N`` 2 is run by ``test-ia``, ``test-spad`` and the formal
        proofs only.
+   * - The gather measurements read the issuer's entry credit
+     - The row-table occupancy comes from ``entry_credit_q`` inside
+       ``fsh_issue`` by a hierarchical reference, so a ``tb_top`` with a
+       netlist of the issuer does not build, and a credit that drifts from
+       the table it counts is not seen by the measurement. L is taken at the
+       read port, a few cycles before the row's arrival in the reorder
+       buffer.
    * - The row-burst assertion cannot catch a wrong row size
      - ``a_row_burst_beats`` checks every row burst against the beats that
        the reorder buffer was given for its row, but both take the count
@@ -328,11 +336,6 @@ not been done yet, so the items below are open.
 
    * - Item
      - Reason
-   * - Gather with hits is not measured
-     - The architecture's target (small build, BF16 rows at D = 64, 75% of
-       lookups to pinned rows, at least 90% of 128 bytes a cycle into
-       pooling) has no measurement run yet, and neither has the peak
-       row-table occupancy it asks for.
    * - The bit-exact share with pin jobs rests on eight seeds
      - ``make regress REGRESS_SEEDS=401-408`` gave 832 of 832 jobs bit-exact
        on the sources with the cache. Seven of the eight seeds drew pin and

@@ -85,7 +85,7 @@ shared ``tb_top`` builds are rebuilt when the Verilator flags change.
 
 The three ``tb_top`` builds named in ``COV_TOP_BUILDS`` (all of them unless
 you set it) are instrumented, and the measurements run on the instrumented
-default build. The top level on the macro models runs on a plain build of
+default and small builds. The top level on the macro models runs on a plain build of
 its own and is not counted. The macro branches of the RAM wrappers are
 reached by ``test-macros``.
 
@@ -985,6 +985,62 @@ duplicates 580 times, and failed with ``DESC_INVALID`` 28 times, ``RD_ERR``
 36 times and ``HOT_FULL`` 73 times. The summary of ``make regress`` counts
 the pin, unpin-list and unpin-all jobs of each build and the gathers that
 the model gives cache hits, for the random and the directed cases apart.
+
+Gather with hits
+----------------
+
+``make measure-hot`` runs the cache's gather target on the small build. A
+pin job pins rows 0 to 127 of a BF16 table of 1,024 rows at D = 64. A gather
+job with ``flags[6]`` then reads 16 samples of eight features from that
+table with 32 lookups a bag, 24 of them to the pinned rows and 8 to the
+others, in random order (``measure_hot``). Reads take 190 to 210 cycles,
+return out of order and see 10% address stalls, as in
+``make measure-gather``. The same case with an unpin-all job in place of the
+pin job (``measure_hot_nopin``) gives the figures without hits on the same
+gather job. Both runs compare every output byte, completion entry and row
+burst with the reference model.
+
+The monitor reads the row-table occupancy from the issuer's entry credit
+(``entry_credit_q``) in every cycle. It takes L, the latency of a missed
+row, from the allocation message to the last beat of the row's last burst
+at the read port, following the row by its entry and its burst IDs. The
+mean occupancy and the allocation rate are taken over the same middle of
+the run as the gather rate, and their ratio is the mean time an entry is
+held (Little's law).
+
+===============================  ================  ================
+Figure                           With pins         Without pins
+===============================  ================  ================
+Into the pooling unit            0.978             0.307
+At the read port                 0.253             0.307
+Row bursts, issued and model     1,040             4,112
+Peak row-table occupancy         445 of 512        116 of 512
+Cycles with the table full       0                 0
+Mean row-table occupancy         412.1             72.3
+Allocations a cycle              1.000             0.307
+Cycles an entry is held          412.2             235.6
+Mean L                           204.3             205.4
+===============================  ================  ================
+
+The rates are in units of 128 bytes a cycle and the other figures in
+entries or cycles, all from ``make measure-hot``. The cycles with the table
+full are counted over the whole run. Pinning saves 3,072 row bursts, which
+is the model's figure. The run with pins meets the target of 0.90. The
+issuer allocates one row a cycle and the table does not fill, so the
+occupancy grows through the run and the hold time is not a steady-state
+figure. Without hits, the one read port's 64 IDs bound the gather at about
+64 rows in 205 cycles.
+
+The table counts as full only in cycles in which the entry credit is 0. A
+freed entry reaches the credit in the cycle after its release and is taken
+again in the next cycle, so a table that stays saturated shows a credit of
+1 in most cycles and 0 only after a cycle without a free. With 256 entries
+the run with pins held a mean of 255.2 entries while the credit was 0 in
+only 750 cycles.
+
+The two runs simulate 9,634 and 15,114 cycles. With the small build's
+``tb_top`` already built, ``make measure-hot`` ran them in 2.9 s and 4.8 s
+of wall time on a shared machine.
 
 Cover points
 ------------
