@@ -11,7 +11,8 @@ PNR_SOURCE ?= $(CURDIR)
 
 # Layout runs, one at a time, smallest first
 PNR_RUNS ?= fp32_add rob_bagq idx_bag fp32_mul issue idx_row rob_win idx_off \
-            idx_walk flat idx_list rob_rport ow ia cmd deq pool spad
+            idx_walk flat idx_list rob_rport ow ia cmd deq pool spad \
+            hot_lookup hot_fill hot_tags hot_data
 
 # Run design and build parameters. A run takes the default build unless it
 # would pass about 40,000 cells, because 60,000 cells take 18 GB to route.
@@ -70,8 +71,18 @@ PNR_DESIGN_fp32_mul  = fsh_fp32_mul
 PNR_PARAMS_fp32_mul  =
 PNR_DESIGN_fp32_add  = fsh_fp32_add
 PNR_PARAMS_fp32_add  =
-PNR_DESIGN_hot       = fsh_hot
-PNR_PARAMS_hot       =
+# The cache synthesizes to about 88,000 cells, and 256 beats in place of
+# 1,024 leave that almost unchanged, because the data store's four 576-bit
+# banks and their 32 decoders do not shrink with its depth. It is laid out
+# submodule by submodule at the default build.
+PNR_DESIGN_hot_lookup = fsh_hot_lookup
+PNR_PARAMS_hot_lookup =
+PNR_DESIGN_hot_tags  = fsh_hot_tags
+PNR_PARAMS_hot_tags  =
+PNR_DESIGN_hot_data  = fsh_hot_data
+PNR_PARAMS_hot_data  =
+PNR_DESIGN_hot_fill  = fsh_hot_fill
+PNR_PARAMS_hot_fill  =
 
 # ORFS call for one run
 pnr_orfs = FSH_LAYOUT=1 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
