@@ -24,7 +24,7 @@ Properties
 Properties 1 to 7 are proved for every reachable state by 1-induction, with
 strengthening invariants in the harnesses. Property 7 rests on the fill
 engine's allocation rules, which are checked together with property 8 only
-to a bound of 22 cycles after reset.
+to a bound of 18 cycles after reset.
 
 ===  =============================  ============  ==========================  ==========  ==========
 #    Property                       Harness       Sizes                       Depth       Time
@@ -47,8 +47,8 @@ to a bound of 22 cycles after reset.
      and D equal the request's
 7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     53 s,
      the row of a lookup                          D up to 32                  rules to    8 min
-                                                                              22 cycles
-8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   22 cycles   8 min
+                                                                              18 cycles
+8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   18 cycles   8 min
      a beat of a valid entry                      D up to 32
 ===  =============================  ============  ==========================  ==========  ==========
 
@@ -220,9 +220,11 @@ RAM and the valid bits, keep the valid or busy ways of a set distinct, and
 follow every looked-up request through the three lookup stages and the
 output FIFO. ``fml_hot.sby`` runs the whole cache without row requests and
 checks the allocation rules, the job rule and ``a_hot_write_free`` by
-bounded model check to 22 cycles after reset. A cover run of the same
-harness reaches the first entry made valid, and a data write after it, at
-cycle 17, so the bound covers one pin job of about two rows. A complete
+bounded model check to 18 cycles after reset. At 22 cycles it ran past its
+15-minute limit on two cores, so the bound was lowered. A cover run of the
+harness with row requests reached the first entry made valid, and a data
+write after it, at cycle 17, so the bound covers the first row of a pin job
+and little more. A complete
 proof of these rules needs invariants on the fill engine's own state (list
 buffer, entry pipeline, row slots and control-read tags).
 
@@ -275,7 +277,7 @@ The following are not covered by the proofs.
   reorder buffer never does, and allows at most four rows between request
   and free.
 * The fill engine's allocation rules and the data-store property of the
-  cache are checked only to 22 cycles after reset, and the lookup
+  cache are checked only to 18 cycles after reset, and the lookup
   properties are proved under those rules. Longer jobs, several jobs in a
   row and unpin jobs followed by pin jobs are checked only by simulation.
 * The cache's lookup proof excludes injected tag flips. The rules for

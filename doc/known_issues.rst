@@ -376,8 +376,8 @@ not been done yet, so the items below are open.
        entry holding the request's row and that at most one valid way holds
        it, given the fill engine's allocation rules. Those rules and the
        rule that no data-store write lands in a valid entry's beats are
-       checked only to 22 cycles after reset, about one pin job of two
-       rows, because a complete proof needs invariants on the fill engine's
+       checked only to 18 cycles after reset, about the first row of a
+       pin job, because a complete proof needs invariants on the fill engine's
        internal state.
    * - Few mutant rows from the cache's lines
      - Three rows come from the lines the cache added or changed, and all

@@ -81,6 +81,10 @@ PNR_DESIGN_hot_tags  = fsh_hot_tags
 PNR_PARAMS_hot_tags  =
 PNR_DESIGN_hot_data  = fsh_hot_data
 PNR_PARAMS_hot_data  =
+# A repair buffer between two of the data store's 72 macros finds no site
+# with the default halo, so the channels are widened as in the read port
+PNR_HALO_hot_data    = 6 6
+PNR_BLOCKAGE_hot_data = 1
 PNR_DESIGN_hot_fill  = fsh_hot_fill
 PNR_PARAMS_hot_fill  =
 
@@ -133,20 +137,27 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag ow ia deq hot
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag ow ia deq cmd idx_row hot_lookup hot_tags \
+                        hot_fill hot_data flat
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
 LAYOUT_EQUIV_TIMEOUT ?= 1800
 
-# Commits that recorded each run's layout figures
+# Commits each run was laid out from, or that recorded its figures
 LAYOUT_EQUIV_BASE_fp32_add ?= 4388fa4
 LAYOUT_EQUIV_BASE_fp32_mul ?= 4388fa4
 LAYOUT_EQUIV_BASE_idx_bag  ?= 4388fa4
 LAYOUT_EQUIV_BASE_ow       ?= 7a479fc
 LAYOUT_EQUIV_BASE_ia       ?= 7a479fc
 LAYOUT_EQUIV_BASE_deq      ?= 085e32a
-LAYOUT_EQUIV_BASE_hot      ?= e6d46d2
+LAYOUT_EQUIV_BASE_cmd      ?= e6d46d2
+LAYOUT_EQUIV_BASE_idx_row  ?= e6d46d2
+LAYOUT_EQUIV_BASE_hot_lookup ?= e6d46d2
+LAYOUT_EQUIV_BASE_hot_tags ?= e6d46d2
+LAYOUT_EQUIV_BASE_hot_fill ?= 4792086
+LAYOUT_EQUIV_BASE_hot_data ?= b102b95
+LAYOUT_EQUIV_BASE_flat     ?= d8fb126
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
 LAYOUT_EQUIV_BASES = $(sort $(foreach run,$(LAYOUT_EQUIV_RUNS),$(call layout_equiv_base,$(run))))

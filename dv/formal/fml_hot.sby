@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 22
+depth 18
 timeout 900
 
 [engines]

@@ -13,6 +13,9 @@ read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
 read_slang -D FSH_ASAP7_MACROS --dir-prefix @GATE@/ -f @GATE@/rtl/fsh.f --top fsh_ia -G ARRAY_N=2 -G D_MAX=16 -G F_MAX=6
 prep -top fsh_ia
 memory_map
+# Hide the RAM wrappers' pin nets. Without DIRECT_SELECT they are second
+# names of the falling-edge copies, and eqy refuses a second match of a bit.
+rename -hide w:*row_ce_pin w:*tile_word_pin
 
 # Leave the ECC_UE merge unmatched. Part of it is the sample copy's own net in
 # the gold tree and a mux with equal inputs in the gate tree, and a cut there

@@ -13,6 +13,9 @@ read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
 read_slang -D FSH_ASAP7_MACROS --dir-prefix @GATE@/ -f @GATE@/rtl/fsh.f --top fsh_issue -G NUM_RD_PORTS=2 -G IDS_PER_PORT=64
 prep -top fsh_issue
 memory_map
+# Hide the RAM wrappers' pin nets. Without DIRECT_SELECT they are second
+# names of the falling-edge copies, and eqy refuses a second match of a bit.
+rename -hide w:*row_ce_pin w:*tile_word_pin
 
 # Prove all bits of a register or net in one partition
 [collect fsh_issue]

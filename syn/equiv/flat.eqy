@@ -1,30 +1,24 @@
-# Scratchpad layout equivalence
+# Flatten unit layout equivalence
 
 # Map the small register arrays to flops, so that their words match by name
 # whatever order the read ports were elaborated in
 [gold]
 read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
-read_slang -D FSH_ASAP7_MACROS --dir-prefix @GOLD@/ -f @GOLD@/rtl/fsh.f --top fsh_spad -G ARRAY_N=2 -G D_MAX=256 -G F_MAX=64 -G LANES=32
-prep -top fsh_spad
+read_slang -D FSH_ASAP7_MACROS --dir-prefix @GOLD@/ -f @GOLD@/rtl/fsh.f --top fsh_flat -G ARRAY_N=16 -G D_MAX=256 -G F_MAX=64
+prep -top fsh_flat
 memory_map
 
 [gate]
 read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
-read_slang -D FSH_ASAP7_MACROS --dir-prefix @GATE@/ -f @GATE@/rtl/fsh.f --top fsh_spad -G ARRAY_N=2 -G D_MAX=256 -G F_MAX=64 -G LANES=32
-prep -top fsh_spad
+read_slang -D FSH_ASAP7_MACROS --dir-prefix @GATE@/ -f @GATE@/rtl/fsh.f --top fsh_flat -G ARRAY_N=16 -G D_MAX=256 -G F_MAX=64
+prep -top fsh_flat
 memory_map
 # Hide the RAM wrappers' pin nets. Without DIRECT_SELECT they are second
 # names of the falling-edge copies, and eqy refuses a second match of a bit.
 rename -hide w:*row_ce_pin w:*tile_word_pin
 
-# Leave the uncorrectable-lane flags unmatched. As a cut they would be free
-# of the read mask, and the gate tree's data select relies on an
-# uncorrectable lane always being a read lane.
-[match fsh_spad]
-gold-nomatch out_ue
-
 # Prove all bits of a register or net in one partition
-[collect fsh_spad]
+[collect fsh_flat]
 join *
 
 [strategy sby]

@@ -43,19 +43,22 @@ arrays, and `test-top-macros` runs the top level on the macro models.
 
 Release 1.0 has every feature in the table below except the FP8 tables and
 the pinned hot-row cache, which were built after it as the first two of the
-later features. The cache is built and tested but not yet closed. Its gather
-target is met after the row table was enlarged to 512 entries (see Measured
-results). Its synthesis, layout, formal proof and mutant rows are open items
-of the known issues, and the figures below were measured before it unless a row says
-otherwise. It meets the
-four targets in simulation, and passes lint, the tests, coverage, the formal
-proofs and the mutants. Every unit, the cache included, meets setup at
-400 MHz after synthesis, with buffer trees but before placement, as did the
-top linked from the units of release 1.0, and every
-layout run passes at both corners, the larger units at reduced sizes or as
-their submodules (see Layout). The known issues in `doc/` list every open
-item, reduced check and weakness. None of them is a data corruption or a
+later features. The cache meets its gather target after the row table was
+enlarged from 256 to 512 entries (see Measured results), and the four
+targets of release 1.0 were measured again on the sources with it. It is
+synthesized at 400 MHz and laid out as its four submodules. Its closure is
+not complete: the top has not been linked and timed with it, the layout runs
+of the reorder buffer's read port and of the scratchpad predate their
+latest changes, the fill engine's part of its proofs is bounded, and its
+mutant rows are few. The known issues in `doc/` list these items and every
+other reduced check and weakness. None of them is a data corruption or a
 hang.
+
+The block passes lint, the tests, coverage, the formal proofs and the
+mutants. Every unit meets setup at 400 MHz after synthesis, with buffer
+trees but before placement, and the top linked from the units of release
+1.0 did too. Every layout run passes at both corners, the larger units at
+reduced sizes or as their submodules (see Layout).
 
 | Feature | State |
 |---|---|
@@ -63,7 +66,7 @@ hang.
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
-| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's; not yet closed (see the known issues) |
+| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and a formal proof of the lookup; open closure items in the known issues |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
@@ -76,10 +79,10 @@ hang.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure. With the pinned hot-row cache, equal on the 126, 30 and 78 samples of the three cases and on all 2,007 samples of the regression of seeds 401 to 408 below | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`), `make regress REGRESS_SEEDS=401-408` |
-| Gather | at least 90% of 128 bytes a cycle | With the pinned hot-row cache, 98.4% into the pooling unit and 98.6% at the read ports, with no cache lookups in the run. Before the cache, 99.1% and 98.7%. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather` |
+| Gather | at least 90% of 128 bytes a cycle | With the pinned hot-row cache, 98.4% into the pooling unit and 98.6% at the read ports, with no cache lookups in the run, at both row-table sizes. Before the cache, 99.1% and 98.7%. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather` |
 | Gather with hits | at least 90% of 128 bytes a cycle into pooling on the small build, BF16 rows at D = 64, 75% of lookups to pinned rows | met: 97.8%, with a peak of 445 of the row table's 512 entries. Without pinned rows 30.7%, with a peak of 116 entries. Pinning saved 3,072 of 4,112 row bursts, as the model predicts. Measured with the cache | `make measure-hot` |
-| Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | With the pinned hot-row cache, 1280.7 cycles a sample against 1280 (1.001), with no cache lookups in the run. Before the cache, 1280.2 | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | With the pinned hot-row cache, 100% of 832 jobs: seeds 401 to 408 and the directed cases on each build, default 379 of 379, small 297 of 297, mid 156 of 156. The 240 random jobs held 60 pin, 27 unpin-list and 9 unpin-all jobs and 61 gathers with cache hits, and the directed cases 70 pin, 6 unpin-list and 6 unpin-all jobs and 64 gathers with hits, of which the mid build's only cache case, `hot_ue_wide`, holds 4 pin jobs and 2 gathers with hits. With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=401-408`, `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
+| Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | With the pinned hot-row cache, 1280.7 cycles a sample against 1280 (1.001), with no cache lookups in the run, at both row-table sizes. Before the cache, 1280.2 | `make measure-overlap` |
+| Bit-exact results | at least 99% of jobs | With the pinned hot-row cache and the row table at 256 entries, 100% of 832 jobs: seeds 401 to 408 and the directed cases on each build, default 379 of 379, small 297 of 297, mid 156 of 156. The 240 random jobs held 60 pin, 27 unpin-list and 9 unpin-all jobs and 61 gathers with cache hits, and the directed cases 70 pin, 6 unpin-list and 6 unpin-all jobs and 64 gathers with hits, of which the mid build's only cache case, `hot_ue_wide`, holds 4 pin jobs and 2 gathers with hits. With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=401-408`, `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | 100% of lines and branches in every unit after 7 listed exclusions, 83 of 83 cover points and bins, with every tb_top build instrumented, with the FP8 tables | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag (39,120 rows in 39,126 cycles, the idle cycles at the change between the run's two jobs) | `make test-idx` |
 
@@ -109,23 +112,22 @@ top is linked from the unit netlists.
 |---|---|---|---|---|---|---|
 | `fsh_cmd` | 36,287 | 0 | 3,354 | 1374.6 | `make synth-fsh_cmd` | current |
 | `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | current |
-| `fsh_hot` | 87,309 | 96 | 11,229 | 312.1 | `make synth-fsh_hot` | current |
-| `fsh_issue` | 9,218 | 0 | 644 | 1502.0 | `make synth-fsh_issue` | current |
-| `fsh_rob` | 144,300 | 76 | 17,607 | 353.5 | `make synth-fsh_rob` | current |
+| `fsh_hot` | 87,787 | 96 | 11,221 | 345.0 | `make synth-fsh_hot` | current |
+| `fsh_issue` | 9,279 | 0 | 616 | 1472.9 | `make synth-fsh_issue` | current |
+| `fsh_rob` | 164,672 | 84 | 19,736 | 349.3 | `make synth-fsh_rob` | current |
 | `fsh_deq` (from parts) | 319,715 | 0 | 28,303 | 1260.6 | `make synth-fsh_deq` | current |
 | `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` | release 1.0 |
-| `fsh_spad` | 67,536 | 96 | 8,114 | 297.2 | `make synth-fsh_spad` | current, before `DIRECT_SELECT` |
+| `fsh_spad` | 68,676 | 96 | 8,266 | 342.5 | `make synth-fsh_spad` | current |
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` | release 1.0 |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` | release 1.0 |
 | `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0 |
 | `fsh_top` (linked) | 2,350,370 | 238 | 214,715 | 507.8 | `make synth-fsh_top SYN_RELINK=1` | release 1.0, without the cache |
 
 The rows on current sources were synthesized and timed one or two at a
-time on the sources with the cache. The scratchpad was run just before the
-RAM wrapper gained its `DIRECT_SELECT` parameter, which leaves the logic of
-every user that does not set it unchanged. The rows of the pooling unit, the
-interaction array, the flatten unit and the output writer give their runs on
-release 1.0.
+time on the sources with the cache, the issuer and the reorder buffer with
+the 512-entry row table, which adds 20,372 cells and 8 macros to the
+reorder buffer. The rows of the pooling unit, the interaction array, the
+flatten unit and the output writer give their runs on release 1.0.
 
 The top has not been timed with the cache. Its link from current netlists
 (the units above, and the netlists of the pooling unit, the interaction
@@ -195,8 +197,12 @@ shrinks its build parameters, the scratchpad its array size and lane count
 (`ARRAY_N 2`, `LANES 32`, which keeps the first 16 elements of every bank
 word), and the pooling and dequantizing units their lane count (`LANES 2`,
 which keeps lanes 0 and 32 of every chunk). The reorder buffer and the index
-unit stay near 70,000 and 93,000 cells at any build, so they are laid out
-submodule by submodule with the parameters their parent passes. The two-lane dequantizer keeps its
+unit stay near 70,000 and 93,000 cells at any build, and the pinned hot-row
+cache near 88,000 (88,122 cells with 256 beats in place of 1,024, because
+its four 576-bit data banks and their 32 decoders do not shrink with the
+depth), so they are laid out submodule by submodule with the parameters
+their parent passes. The cache's top module, which only connects its four
+parts, is not laid out. The two-lane dequantizer keeps its
 full-width ports (3,898 pins), so its run sets a core utilization of 20%
 instead of 40% to give them room. The reorder buffer's read port takes
 6 µm macro halos at 35% utilization, and the scratchpad 3 µm halos with a
