@@ -327,8 +327,9 @@ Performance and design weaknesses
 Pinned hot-row cache
 ====================
 
-The cache is built, wired in every build and tested in CI. Its closure has
-not been done yet, so the items below are open.
+The cache meets its gather target, is synthesized at 400 MHz and passes
+its tests, proofs and mutant rows in CI. The items below are what its
+closure still lacks.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +337,47 @@ not been done yet, so the items below are open.
 
    * - Item
      - Reason
+   * - The top is not timed with the cache
+     - ``fsh_hot`` and every unit it changed meet setup alone
+       (``make synth-<unit>``). The timing step of
+       ``make synth-fsh_top SYN_RELINK=1`` on current netlists was stopped by
+       the out-of-memory killer at 11,411 MB while layout runs shared the
+       machine, and it was not run again. So the slack of the paths between
+       units through the cache is not known, among them the release path
+       below.
+   * - Cache read path decodes in the release cycle
+     - The eight SECDED decoders of each data-store bank sit between the
+       bank's read data and the reorder buffer's release register, in the
+       same cycle as the rotation, where a port's line store has no decoder.
+       Its slack is not known until the top is timed with the cache, and
+       ``syn/sta.tcl`` then reports it in ``sta_hot_read.txt``.
+   * - The cache's data banks drive their macro pins without falling-edge
+       copies
+     - The reorder buffer's read select settles too late for half a period,
+       so the data banks take their enables and address straight to the
+       macro pins (``DIRECT_SELECT``). Hold at those pins must come from
+       buffers in layout, unlike every other RAM, and no layout of the data
+       store has shown it yet.
+   * - Layout of the cache and of the units it changed is incomplete
+     - Only ``hot_lookup`` and ``idx_row`` have layouts on the sources with
+       the cache. The data store's first run stopped in global routing,
+       because the timing repair placed a buffer between two of its 72
+       macros where no site was free, and the second run with wider channels
+       has not been made. The tag store's run reached detailed routing but
+       was stopped after its first pass had covered 30% of the die in over
+       an hour, to free memory for other jobs. The command processor's run
+       was stopped by the out-of-memory killer in detailed routing at
+       11.8 GB. The runs ``issue``, ``rob_win``, ``rob_rport`` and ``spad``
+       predate the cache, the 512-entry row table or the scratchpad's poison
+       flags. The runs marked current in the README import the package
+       files, which changed with the cache, and no proof covers them. No run
+       that holds cache logic allows ``make gate-top`` (see the README).
+   * - The 512-entry row table is not measured over a regression
+     - ``make regress REGRESS_SEEDS=401-408`` ran with 256 entries. With 512
+       entries only the CI share (``test-top``, every directed case and the
+       measurements) has run. The bag queue stays at 256 tokens, so with
+       one-row bags it, not the row table, limits how far the index fetch
+       runs ahead.
    * - The bit-exact share with pin jobs rests on eight seeds
      - ``make regress REGRESS_SEEDS=401-408`` gave 832 of 832 jobs bit-exact
        on the sources with the cache. Seven of the eight seeds drew pin and
@@ -349,36 +391,15 @@ not been done yet, so the items below are open.
        the cache gave 0.991 and 0.987. The run ends 181 cycles later
        (10,228 against 10,047 cycles). The target of 0.90 is still met, and
        the cause is not known.
-   * - The top is not timed with the cache, and ``fsh_hot`` is not laid out
-     - ``fsh_hot`` and the units the cache changed meet setup after
-       synthesis (``make synth-fsh_hot`` and the rows of the README). The
-       timing step of ``make synth-fsh_top SYN_RELINK=1`` on current
-       netlists was stopped by the out-of-memory killer at 11,411 MB while
-       layout runs shared the machine, so the linked top has been timed only
-       without the cache. No layout figure of ``fsh_hot`` exists, and the
-       layout runs ``cmd``, ``issue``, ``idx_row`` and ``rob_win`` were made
-       on sources before the cache.
-   * - Cache read path decodes in the release cycle
-     - The eight SECDED decoders of each data-store bank sit between the
-       bank's read data and the reorder buffer's release register, in the
-       same cycle as the rotation, where a port's line store has no decoder.
-       Its slack is not known until the top is timed with the cache, and
-       ``syn/sta.tcl`` then reports it in ``sta_hot_read.txt``.
-   * - The cache's data banks drive their macro pins without falling-edge
-       copies
-     - The reorder buffer's read select settles too late for half a period,
-       so the data banks take their enables and address straight to the
-       macro pins (``DIRECT_SELECT``). Hold at those pins must come from
-       buffers in layout, unlike every other RAM, and no layout has shown it
-       yet. The select path into the bank pins has not been timed in the top.
    * - The fill engine's part of the cache proofs is bounded
      - ``make formal`` proves by induction that a lookup hits only a valid
        entry holding the request's row and that at most one valid way holds
        it, given the fill engine's allocation rules. Those rules and the
        rule that no data-store write lands in a valid entry's beats are
        checked only to 18 cycles after reset, about the first row of a
-       pin job, because a complete proof needs invariants on the fill engine's
-       internal state.
+       pin job, because a complete proof needs invariants on the fill
+       engine's internal state and a deeper bound runs past its time limit
+       on two cores.
    * - Few mutant rows from the cache's lines
      - Three rows come from the lines the cache added or changed, and all
        three are killed. The draw spreads its rows evenly over the units

@@ -45,20 +45,20 @@ Release 1.0 has every feature in the table below except the FP8 tables and
 the pinned hot-row cache, which were built after it as the first two of the
 later features. The cache meets its gather target after the row table was
 enlarged from 256 to 512 entries (see Measured results), and the four
-targets of release 1.0 were measured again on the sources with it. It is
-synthesized at 400 MHz and laid out as its four submodules. Its closure is
-not complete: the top has not been linked and timed with it, the layout runs
-of the reorder buffer's read port and of the scratchpad predate their
-latest changes, the fill engine's part of its proofs is bounded, and its
-mutant rows are few. The known issues in `doc/` list these items and every
-other reduced check and weakness. None of them is a data corruption or a
-hang.
+targets of release 1.0 were measured again on the sources with it. It meets
+setup at 400 MHz after synthesis. Its closure is not complete: the top has
+not been linked and timed with it, of its four parts only the lookup stage
+is laid out, the layouts of the units it changed are not all redone, the
+fill engine's part of its proofs is bounded, and its mutant rows are few.
+The known issues in `doc/` list these items and every other reduced check
+and weakness. None of them is a data corruption or a hang.
 
 The block passes lint, the tests, coverage, the formal proofs and the
 mutants. Every unit meets setup at 400 MHz after synthesis, with buffer
 trees but before placement, and the top linked from the units of release
-1.0 did too. Every layout run passes at both corners, the larger units at
-reduced sizes or as their submodules (see Layout).
+1.0 did too. Every layout run in the Layout table passes at both corners,
+the larger units at reduced sizes or as their submodules, and the table
+marks the runs whose sources have changed since.
 
 | Feature | State |
 |---|---|
@@ -222,21 +222,25 @@ includes the macros. Slack is the worst over all path groups, including the
 reset recovery and removal checks. The time is the sum of the flow steps'
 elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
-means that the run was laid out on the present RTL of its design, except
-that the pinned hot-row cache changed the RTL of the runs `cmd`, `issue`,
-`idx_row` and `rob_win` after they were laid out, the scratchpad's poison
-flags for a cache double error changed that of the `spad` run, the
-512-entry row table changed `issue`, `rob_win` and `rob_rport` after they
-were laid out, and no run holds the cache itself. The
-designs of the runs marked proved unchanged were laid out on earlier sources,
-and `make layout-equiv` proves their RTL unchanged since the commit that
-recorded their figures. The run `flat` was laid out before the RAM wrapper
-gained its `DIRECT_SELECT` parameter, which the flatten unit does not set,
-and no proof covers it yet.
-`make layout-equiv` also proves `fsh_hot` at the default build, flattened,
-unchanged since the commit before its fill engine was split into modules, so
-that a layout of `fsh_hot` from that commit stands for the present RTL. It
-took 840 s with `make layout-equiv LAYOUT_EQUIV_RUNS=hot`.
+means that the run was laid out on the present RTL of its design. The runs
+marked proved unchanged were laid out on earlier sources, and
+`make layout-equiv` proves their RTL unchanged since the commit they were
+laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
+before the cache, before the 512-entry row table or before the poison flags
+were laid out on sources that the pinned hot-row cache, the enlarged row
+table or the scratchpad's poison flags for a cache double error have since
+changed, and their figures are out of date. The runs marked current whose
+own files are unchanged still import the package files, which changed with
+the cache, and no proof covers them yet.
+
+The cache is laid out as its four parts. The data store's first run
+(`hot_data`) stopped in global routing, because the timing repair placed a
+buffer between two of its 72 macros where no site was free, and its
+second run with 6 µm halos and a 1 µm blockage (`PNR_HALO_hot_data` and
+`PNR_BLOCKAGE_hot_data` in `syn/pnr.mk`) has not been made. The command
+processor's new run (`cmd`) was stopped by the out-of-memory killer in
+detailed routing at 11.8 GB while other runs shared the machine, so its row
+gives its layout before the cache.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -244,9 +248,9 @@ took 840 s with `make layout-equiv LAYOUT_EQUIV_RUNS=hot`.
 | `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 | earlier, proved unchanged |
 | `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 | earlier, proved unchanged |
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
-| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | earlier, proved unchanged |
-| `idx_row` | `fsh_idx_row` | none | 11,115 | 2 | 2141.9 | 665.3 | 42.0 | 730.8 | 16.0 | 0 | 0 | 23 | earlier, with FP8 tables, proved unchanged |
-| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,866 | 6 | 3583.9 | 348.1 | 53.2 | 715.9 | 16.5 | 0 | 0 | 31 | current, with FP8 tables |
+| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | before the cache and the 512-entry row table |
+| `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | earlier, with the cache, proved unchanged |
+| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,866 | 6 | 3583.9 | 348.1 | 53.2 | 715.9 | 16.5 | 0 | 0 | 31 | before the cache and the 512-entry row table |
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
@@ -255,9 +259,10 @@ took 840 s with `make layout-equiv LAYOUT_EQUIV_RUNS=hot`.
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
 | `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
-| `cmd` | `fsh_cmd` | default build | 34,547 | 0 | 5162.6 | 1101.9 | 44.3 | 1325.3 | 36.9 | 0 | 0 | 73 | current, with FP8 tables |
-| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | current |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | earlier, proved unchanged |
+| `cmd` | `fsh_cmd` | default build | 34,547 | 0 | 5162.6 | 1101.9 | 44.3 | 1325.3 | 36.9 | 0 | 0 | 73 | before the cache |
+| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags |
+| `hot_lookup` | `fsh_hot_lookup` | none | 8,252 | 0 | 1224.3 | 1165.7 | 50.6 | 1587.7 | 29.9 | 0 | 0 | 58 | earlier, with the cache, proved unchanged |
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
@@ -284,7 +289,10 @@ netlist keeps no module parameters, unpacked array ports or internal nets, so
 `make gate-top` builds only for a unit that `fsh_top` instantiates without
 parameters, with packed ports and without a checker that reads its inside
 (`ow` and `rob_bagq`; it fails to build for `cmd`, `flat`, `idx_off` and
-`idx_walk`). A second
+`idx_walk`). No run that holds cache logic allows it. `make gate-top GATE_RUN=idx_row`
+fails to build, because the index unit connects the unpacked arrays
+`job_dense_addr` and `job_hot_lookup` to the row stage, and the cache's parts
+are instantiated with parameters. A second
 reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
 | Check | Netlist | Result | Make target |
