@@ -246,6 +246,15 @@ Tests
        are not cross-checked. FP8 tables of finite codes and the model's
        seven-format jobs are.
 
+   * - CI does not fit in an hour on two cores
+     - A clean ``.ci/run`` pinned to two cores was stopped after 83 minutes
+       with its mutant stage at 27 of 36 rows, and its formal stage failed
+       on the time limit of the fill engine's bounded check, since lowered
+       from 22 to 18 cycles. The release-order proof (3,882 s there), the
+       test stage (5,076 s) and the mutant runs, which rebuild a unit
+       testbench for every row, are the largest parts. A run past 120
+       minutes on a two-core machine would fail.
+
 Mutants
 =======
 

@@ -137,7 +137,7 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul idx_bag ow ia deq idx_row hot_lookup flat
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq idx_row hot_lookup flat
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
@@ -146,8 +146,6 @@ LAYOUT_EQUIV_TIMEOUT ?= 1800
 # Commits each run was laid out from, or that recorded its figures
 LAYOUT_EQUIV_BASE_fp32_add ?= 4388fa4
 LAYOUT_EQUIV_BASE_fp32_mul ?= 4388fa4
-LAYOUT_EQUIV_BASE_idx_bag  ?= 4388fa4
-LAYOUT_EQUIV_BASE_ow       ?= 7a479fc
 LAYOUT_EQUIV_BASE_ia       ?= 7a479fc
 LAYOUT_EQUIV_BASE_deq      ?= 085e32a
 LAYOUT_EQUIV_BASE_idx_row  ?= e6d46d2

@@ -229,7 +229,9 @@ laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
 before the cache, before the 512-entry row table or before the poison flags
 were laid out on sources that the pinned hot-row cache, the enlarged row
 table or the scratchpad's poison flags for a cache double error have since
-changed, and their figures are out of date. The runs marked current whose
+changed, and their figures are out of date. For `idx_bag` and `ow` the
+change is in the package types of their ports (`jinfo_t` and `job_t`),
+which `make layout-equiv` reports as ports it cannot match. The runs marked current whose
 own files are unchanged still import the package files, which changed with
 the cache, and no proof covers them yet.
 
@@ -246,7 +248,7 @@ gives its layout before the cache.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 | earlier, proved unchanged |
 | `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 | earlier, proved unchanged |
-| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 | earlier, proved unchanged |
+| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 | before the cache |
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
 | `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | before the cache and the 512-entry row table |
 | `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | earlier, with the cache, proved unchanged |
@@ -255,7 +257,7 @@ gives its layout before the cache.
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, before `DIRECT_SELECT` |
-| `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | earlier, proved unchanged |
+| `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | before the cache |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
 | `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
@@ -344,12 +346,18 @@ test group at full size and is not part of CI. Every Verilator build keeps
 its modules out of line (`-fno-inline`), which cuts the compile time of the
 testbenches with the 64 dequantizer lanes to a fraction. A mutant run stops
 at its first failing check (`STOP_ON_ERROR=1`), so the rest of its test
-group is skipped. On the sources with the pinned hot-row cache, a clean run of
-`.ci/run` with an empty HOME on eight cores, shared with other builds, took
-1,171 s (20 minutes) with 5,389 s of CPU time in the stages, and the
-script's own estimate for two cores is at least 44 minutes. A run pinned to
-two cores has not been made on these sources. The last one, on sources before
-the dequantizer test was added, took 4,031 s (67 minutes).
+group is skipped.
+
+CI does not yet fit in an hour on two cores. A clean run of `.ci/run` with
+an empty HOME, pinned to two cores with `taskset` (so `nproc` gives 2 and
+the script takes the job counts of a two-core machine), on the sources with
+the cache and the 512-entry row table, while layout runs kept the other six
+cores busy, was stopped after 83 minutes. By then the test stage had passed
+in 5,076 s, the coverage report had passed, the formal stage had failed
+after 4,238 s because the fill engine's bounded check, then 22 cycles deep,
+ran past its 15-minute limit (the release-order proof took 3,882 s of it),
+and the mutant stage had run 27 of its 36 rows in 4,943 s. The bound was
+lowered to 18 cycles after that run. @EIGHT@
 
 | Target | What it does |
 |---|---|
