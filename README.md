@@ -256,7 +256,7 @@ gives its layout before the cache.
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
-| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, before `DIRECT_SELECT` |
+| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged |
 | `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | before the cache |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
 | `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
@@ -313,7 +313,7 @@ reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 | `make pnr-synth-<run>` | synthesis of one run only, to size it |
 | `make pnr-check` | reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
 | `make gate` | `make gate-reset` and `make gate-top` on one run |
-| `make layout-equiv` | eqy proofs that the RTL of each run laid out on earlier sources (`LAYOUT_EQUIV_RUNS`) is unchanged since the commit that recorded its figures (`LAYOUT_EQUIV_BASE_<run>`), at the run's parameters with the RAM macros as black boxes |
+| `make layout-equiv` | eqy proofs that the RTL of each run laid out on earlier sources (`LAYOUT_EQUIV_RUNS`) is unchanged since the commit it was laid out from or that recorded its figures (`LAYOUT_EQUIV_BASE_<run>`), at the run's parameters with the RAM macros as black boxes |
 
 `PNR_SOURCE` points the runs at a copy of `rtl/` and `syn/`, so that a long
 run is kept apart from edits made while it runs.
