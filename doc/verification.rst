@@ -1291,11 +1291,12 @@ Measured coverage
 
 The figures below come from the coverage stage of a clean ``.ci/run``
 (``make coverage-clean test COVERAGE=1`` and ``make coverage-report``) on
-the sources with the pinned hot-row cache, on 146 run files: every unit test
+the sources with the pinned hot-row cache and the 512-entry row table, on
+151 run files: every unit test
 group, ``test-macros``, the ``test-top`` and ``test-top-directed`` runs on
 all three builds and the measurements. Every one of the 119 cover points and
-covergroup bins was hit. The package functions, reported only, had 44 of 62
-lines (71.0%) and 9 of 18 branches (50.0%).
+covergroup bins was hit. The package functions, reported only, had 46 of 62
+lines (74.2%) and 9 of 18 branches (50.0%).
 
 .. list-table::
    :header-rows: 1
@@ -1317,8 +1318,8 @@ lines (71.0%) and 9 of 18 branches (50.0%).
      - 504 of 504 (100%)
      - 162 of 162 (100%)
    * - hot
-     - 533 of 534 (99.8%)
-     - 224 of 226 (99.1%)
+     - 527 of 528 (99.8%)
+     - 222 of 224 (99.1%)
    * - deq
      - 42 of 42 (100%)
      - 27 of 27 (100%)
@@ -1326,8 +1327,8 @@ lines (71.0%) and 9 of 18 branches (50.0%).
      - 122 of 122 (100%)
      - 65 of 65 (100%)
    * - spad
-     - 146 of 146 (100%)
-     - 58 of 58 (100%)
+     - 149 of 149 (100%)
+     - 61 of 61 (100%)
    * - ia
      - 280 of 280 (100%)
      - 90 of 90 (100%)
@@ -1341,16 +1342,19 @@ lines (71.0%) and 9 of 18 branches (50.0%).
      - 143 of 143 (100%)
      - 90 of 90 (100%)
    * - prims
-     - 154 of 154 (100%)
-     - 80 of 80 (100%)
+     - 156 of 156 (100%)
+     - 82 of 84 (97.6%)
    * - total
-     - 3,505 of 3,506 (100.0%)
-     - 1,520 of 1,522 (99.9%)
+     - 3,504 of 3,505 (100.0%)
+     - 1,523 of 1,527 (99.7%)
 
 The three missed points of ``fsh_hot`` are the saturation of a cache
 counter, which no test counts up to, and the default item of the fill
-engine's entry state register, which holds only listed states. They are
-not excluded. The exclusions remove 27 points. The totals without them were last taken
+engine's entry state register, which holds only listed states. The two
+missed branches of the primitives are the direct read-select arms of the
+RAM wrapper (``DIRECT_SELECT``), which only the cache's data banks take and
+only on the macro models, and ``test-top-macros`` runs without coverage.
+None of these points is excluded. The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
 the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
 has no points of its own, and the packages are reported only, as described
