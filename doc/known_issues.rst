@@ -368,8 +368,8 @@ closure still lacks.
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
-     - Only ``hot_lookup`` and ``idx_row`` have layouts on the sources with
-       the cache. The data store's first run stopped in global routing,
+     - Only ``hot_lookup``, ``hot_fill`` and ``idx_row`` have layouts on the
+       sources with the cache. The data store's first run stopped in global routing,
        because the timing repair placed a buffer between two of its 72
        macros where no site was free, and the second run with wider channels
        has not been made. The tag store's run reached detailed routing but

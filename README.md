@@ -48,7 +48,7 @@ enlarged from 256 to 512 entries (see Measured results), and the four
 targets of release 1.0 were measured again on the sources with it. It meets
 setup at 400 MHz after synthesis. Its closure is not complete: the top has
 not been linked and timed with it, of its four parts only the lookup stage
-is laid out, the layouts of the units it changed are not all redone, the
+and the fill engine are laid out, the layouts of the units it changed are not all redone, the
 fill engine's part of its proofs is bounded, and its mutant rows are few.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
@@ -265,6 +265,7 @@ gives its layout before the cache.
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags |
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,252 | 0 | 1224.3 | 1165.7 | 50.6 | 1587.7 | 29.9 | 0 | 0 | 58 | earlier, with the cache, proved unchanged |
+| `hot_fill` | `fsh_hot_fill` | none | 15,308 | 4 | 3296.8 | 668.5 | 47.6 | 718.6 | 27.4 | 0 | 0 | 121 | earlier, with the cache, proved unchanged |
 
 The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
 hold margin as without it, because their hold slack exceeds the margin
