@@ -52,8 +52,8 @@ report_checks -corner $corner -path_delay max -group_path_count 2000 \
 # rotation in the cycle that loads the release register, so the path is
 # reported on its own. A design without both ends fails here.
 if {$::env(DESIGN_NAME) eq "fsh_top"} {
-  set banks [get_cells -quiet u_hot.*u_macro]
-  set release [get_cells -quiet u_rob.rob_deq_piece*]
+  set banks [get_cells -quiet u_hot/*u_macro]
+  set release [get_cells -quiet u_rob/rob_deq_piece*]
   if {[llength $banks] == 0 || [llength $release] == 0} {
     error "sta: cache banks ([llength $banks]) or release register ([llength $release]) not found"
   }
