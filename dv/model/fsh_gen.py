@@ -2,11 +2,18 @@
 # Feshie-EMB test case generator
 
 import argparse
+import contextlib
 import json
 import os
+import shlex
 import sys
+import traceback
 
-import numpy as np
+# Keep OpenBLAS to one thread. The generator does no matrix work, and the idle workers of a
+# threaded OpenBLAS spin while the model is imported.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fsh_model as fm  # noqa: E402
@@ -1747,7 +1754,7 @@ def build_from_args(args):
     return build
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the memory image and expected results of a test case")
     parser.add_argument("--case", help="directed case description (JSON)")
     parser.add_argument("--random", type=int, metavar="SEED", help="random jobs from a seed")
@@ -1764,7 +1771,7 @@ def main():
                             default=os.environ.get("FSH_GEN_" + name.upper()))
     parser.add_argument("--seed", type=int, help="seed for the values of a directed case")
     parser.add_argument("--out", required=True, help="build folder of the case")
-    args = parser.parse_args()
+    args = parser.parse_args(argv)
     build = build_from_args(args)
 
     if args.case:
@@ -1805,5 +1812,39 @@ def main():
           f"cache registers {' '.join(str(v) for v in builder.engine.hot.registers())}")
 
 
+# Importing the model takes most of the CPU time of a small case, so one process can generate a
+# list of cases. Each line holds the arguments of one case, and the case writes its output to
+# gen.log and its exit code to gen.rc in its own --out folder.
+def run_batch(path):
+    with open(path) as f:
+        lines = [shlex.split(line) for line in f if line.strip()]
+    failed = 0
+    for argv in lines:
+        if "--out" not in argv or argv.index("--out") + 1 >= len(argv):
+            print(f"gen: FAIL batch line without --out: {shlex.join(argv)}")
+            failed += 1
+            continue
+        out = argv[argv.index("--out") + 1]
+        os.makedirs(out, exist_ok=True)
+        code = 0
+        with open(os.path.join(out, "gen.log"), "w") as log, \
+                contextlib.redirect_stdout(log), contextlib.redirect_stderr(log):
+            try:
+                main(argv)
+            except SystemExit as stop:
+                code = 0 if stop.code is None else stop.code if isinstance(stop.code, int) else 1
+            except Exception:
+                traceback.print_exc()
+                code = 1
+        with open(os.path.join(out, "gen.rc"), "w") as f:
+            f.write(f"{code}\n")
+        print(f"gen: {out}: {'done' if code == 0 else f'FAILED, exit {code}'}")
+        failed += code != 0
+    print(f"gen: {len(lines)} cases, {failed} failed")
+    return 1 if failed else 0
+
+
 if __name__ == "__main__":
+    if len(sys.argv) == 3 and sys.argv[1] == "--batch":
+        sys.exit(run_batch(sys.argv[2]))
     main()
