@@ -703,9 +703,11 @@ A random fault on a table format writes a code from 7 to 255. The summary
 of ``make regress`` counts the jobs with FP8 tables and the FP8 tables of
 all 256 codes.
 
-``make test-top-directed`` runs five FP8 cases on all three builds. Jobs
-whose D lies above a build's ``D_MAX`` run only on the builds that hold
-them.
+``make test-top-directed`` runs five FP8 cases on all three builds at full
+size (``TEST_SIZE=full``). The ci share runs ``fp8_specials``, ``fp8_nan_review`` and
+``fp8_all_formats`` on the default and mid builds only.
+Jobs whose D lies above a build's ``D_MAX`` run only on the builds that
+hold them.
 
 =====================  ========================================================
 Case                   Contents
@@ -907,9 +909,11 @@ rows.
 Directed cases
 --------------
 
-Every case runs on the default and small builds, and ``hot_ue_wide`` also
-runs on the mid build. A job whose D exceeds a build's ``D_MAX`` is left
-out on that build. The generator stops when
+Every case runs on the default and small builds at full size, and
+``hot_ue_wide`` also runs on the mid build. The ci share runs ``hot_pin_mixed``,
+``hot_odd_beats``, ``hot_neighbour_ue``, ``hot_ring``, ``hot_inject``,
+``hot_reset`` and ``hot_stop`` on the default build only. A job whose D exceeds a build's ``D_MAX`` is
+left out on that build. The generator stops when
 the model does not give the completions, hit counts, row bursts, entry
 outcomes or cache registers that the case was written for.
 

@@ -70,10 +70,25 @@ $(TOP_SHARED): top-build/%:
 	  echo "top: tb_top of the $* build done, exit $$(cat $$dir/build.rc)"; \
 	fi
 
-# Start every build, then run each build's jobs as soon as its own build is done
+# Start every build, generate every job in one generator process while they compile, then run
+# each build's jobs as soon as its own build is done
+TOP_RUNS := first_fp32_f2 $(addprefix random_,$(TOP_SEEDS))
+
 .PHONY: test-top
 test-top:
+	@mkdir -p $(TOP_BUILD)
 	@$(MAKE) --no-print-directory top-builds & \
+	for build in $(TOP_BUILDS); do \
+	  for run in $(TOP_RUNS); do \
+	    dir=$(TOP_BUILD)/$$build/$$run; rm -rf $$dir $$dir.gen.log; \
+	    case $$run in first_fp32_f2) gen="--case dv/tests/cases/first_fp32_f2.json";; \
+	      *) gen="--random $${run#random_}";; esac; \
+	    echo "$$gen --build $$build --out $$dir"; \
+	  done; \
+	done > $(TOP_BUILD)/cases.txt; \
+	echo "top: generating $(words $(TOP_RUNS)) jobs on each build"; \
+	$(PYTHON) dv/model/fsh_gen.py --batch $(TOP_BUILD)/cases.txt > $(TOP_BUILD)/gen.log 2>&1; \
+	tail -n 1 $(TOP_BUILD)/gen.log; \
 	failed=""; \
 	for build in $(TOP_BUILDS); do \
 	  $(MAKE) --no-print-directory top-build/$$build; \
@@ -82,20 +97,15 @@ test-top:
 	    echo "top: $$build build failed, see $(TOP_BUILD)/$$build/build.log"; \
 	    failed="$$failed $$build/build"; continue; \
 	  fi; \
-	  for run in first_fp32_f2 $(addprefix random_,$(TOP_SEEDS)); do \
+	  for run in $(TOP_RUNS); do \
 	    dir=$(TOP_BUILD)/$$build/$$run; seed=$${run#random_}; extra=""; \
-	    if [ $$run = first_fp32_f2 ]; then \
-	      seed=1; gen="--case dv/tests/cases/first_fp32_f2.json"; \
-	    else \
-	      gen="--random $$seed"; \
-	      if [ $$seed = $(TOP_RESET_SEED) ]; then extra="+reset_mid"; fi; \
-	    fi; \
-	    echo "top: $$build build, $$run: generating"; \
-	    if ! $(PYTHON) dv/model/fsh_gen.py $$gen --build $$build --out $$dir > $$dir.gen.log 2>&1; then \
-	      cat $$dir.gen.log; echo "top: $$build build, $$run: generator failed"; \
+	    if [ $$run = first_fp32_f2 ]; then seed=1; \
+	    elif [ $$seed = $(TOP_RESET_SEED) ]; then extra="+reset_mid"; fi; \
+	    cat $$dir/gen.log 2>/dev/null; \
+	    if [ "$$(cat $$dir/gen.rc 2>/dev/null)" != 0 ]; then \
+	      echo "top: $$build build, $$run: generator failed, see $$dir/gen.log"; \
 	      failed="$$failed $$build/$$run"; continue; \
 	    fi; \
-	    cat $$dir.gen.log; \
 	    echo "top: $$build build, $$run: running seed $$seed $$extra"; \
 	    case " $(COV_TOP_PLAIN) " in *" $$build "*) args="$(VLT_RUN_PLAIN)";; *) args="$(VLT_RUN)";; esac; \
 	    start=$$(date +%s%N); \
@@ -128,15 +138,30 @@ TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d25
 TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8 $(TOP_DIRECTED_FP8) \
                         $(TOP_DIRECTED_HOT)
 TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8) hot_ue_wide
-TOP_DIRECTED_RUNS    := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(TOP_DIRECTED_$(b))))
 
-# Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label
+# The ci share leaves out 24 small-build runs of cases that also run on the default build. They hit
+# no coverage point, on any build, that the group's other runs miss. The full size runs every case
+# on every build it is written for.
+TOP_DIRECTED_ci_default   := $(TOP_DIRECTED_default)
+TOP_DIRECTED_ci_small     := f_not_multiple_n8 latency_every_f_n8 back_to_back_tables first_error_order \
+                             reset_mid_traffic registers ecc_inject cq_full_reset fp8_4k_rows fp8_code7 \
+                             hot_dup hot_full hot_reset_gather hot_stale hot_ue_wide hot_4k_fail
+TOP_DIRECTED_ci_mid       := $(TOP_DIRECTED_mid)
+TOP_DIRECTED_full_default := $(TOP_DIRECTED_default)
+TOP_DIRECTED_full_small   := $(TOP_DIRECTED_small)
+TOP_DIRECTED_full_mid     := $(TOP_DIRECTED_mid)
+TOP_DIRECTED_SHARE = $(TOP_DIRECTED_$(TEST_SIZE)_$(1))
+TOP_DIRECTED_RUNS := $(foreach b,$(TOP_BUILDS),$(addprefix top-directed-run/$(b)/,$(call TOP_DIRECTED_SHARE,$(b))))
+
+# Generate, run and judge one case: $(1) run folder, $(2) build folder, $(3) case name, $(4) label.
+# With $(5) set, the case was generated into the run folder beforehand and left its exit code there.
 define top_run_case
-dir=$(1); rm -rf $$dir; mkdir -p $$dir; \
+dir=$(1); $(if $(5),,rm -rf $$dir;) mkdir -p $$dir; rm -f $$dir/result; \
 if [ "$$(cat $(2)/build.rc 2>/dev/null)" != 0 ]; then \
   echo "FAIL no testbench build" > $$dir/result; \
-elif ! $(PYTHON) dv/model/fsh_gen.py --case dv/tests/cases/$(3).json --build $(notdir $(2)) \
-    --out $$dir > $$dir/gen.log 2>&1; then \
+elif ! $(if $(5),[ "$$(cat $$dir/gen.rc 2>/dev/null)" = 0 ], \
+    $(PYTHON) dv/model/fsh_gen.py --case dv/tests/cases/$(3).json --build $(notdir $(2)) \
+    --out $$dir > $$dir/gen.log 2>&1); then \
   echo "FAIL generator, see $$dir/gen.log" > $$dir/result; \
 else \
   seed=$$(sed -n 's/^seed //p' $$dir/config.txt); start=$$(date +%s%N); \
@@ -159,7 +184,7 @@ endef
 
 .PHONY: test-top-directed
 test-top-directed:
-	@echo "top-directed: running $(words $(TOP_DIRECTED_RUNS)) cases, $(TOP_DIRECTED_JOBS) at a time"
+	@echo "top-directed: running $(words $(TOP_DIRECTED_RUNS)) cases, $(TEST_SIZE) size, $(TOP_DIRECTED_JOBS) at a time"
 	@$(MAKE) --no-print-directory -j$(TOP_DIRECTED_JOBS) $(addprefix top-directed-build/,$(TOP_BUILDS))
 	@for build in $(TOP_BUILDS); do \
 	  if [ "$$(cat $(TOP_BUILD)/$$build/build.rc)" != 0 ]; then \
@@ -174,17 +199,27 @@ test-top-directed:
 	if [ -n "$$failed" ]; then echo "FAIL top-directed:$$failed"; exit 1; fi; \
 	echo "PASS top-directed"
 
-# Run each build's cases as soon as its own build is done. The case runs share the
-# job slots of the parent make.
+# Generate each build's cases in one generator process, then run them as soon as the build is
+# done. The case runs share the job slots of the parent make. A run started on its own
+# generates its case itself.
+TOP_DIRECTED_PREGEN ?=
+
 .PHONY: $(addprefix top-directed-build/,$(TOP_BUILDS))
 $(addprefix top-directed-build/,$(TOP_BUILDS)): top-directed-build/%:
+	@mkdir -p $(TOP_DIRECTED_BUILD)/$*
+	@rm -rf $(addprefix $(TOP_DIRECTED_BUILD)/$*/,$(TOP_DIRECTED_$*))
+	@printf -- '--case dv/tests/cases/%s.json --build $* --out $(TOP_DIRECTED_BUILD)/$*/%s\n' \
+	  $(foreach c,$(call TOP_DIRECTED_SHARE,$*),$(c) $(c)) > $(TOP_DIRECTED_BUILD)/$*/cases.txt
+	@echo "top-directed: generating $(words $(call TOP_DIRECTED_SHARE,$*)) cases, $* build"
+	@$(PYTHON) dv/model/fsh_gen.py --batch $(TOP_DIRECTED_BUILD)/$*/cases.txt \
+	  > $(TOP_DIRECTED_BUILD)/$*/gen.log 2>&1; tail -n 1 $(TOP_DIRECTED_BUILD)/$*/gen.log
 	@$(MAKE) --no-print-directory top-build/$*
-	@$(MAKE) --no-print-directory $(filter top-directed-run/$*/%,$(TOP_DIRECTED_RUNS))
+	@$(MAKE) --no-print-directory TOP_DIRECTED_PREGEN=1 $(filter top-directed-run/$*/%,$(TOP_DIRECTED_RUNS))
 
 .PHONY: $(TOP_DIRECTED_RUNS)
 $(TOP_DIRECTED_RUNS): top-directed-run/%:
 	@echo "top-directed: $*: running"
-	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*)
+	@$(call top_run_case,$(TOP_DIRECTED_BUILD)/$*,$(TOP_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-directed: $*,$(TOP_DIRECTED_PREGEN))
 
 # Performance measurements on the shared default build, and gather with hits on the small build
 .PHONY: measure measure-gather measure-overlap measure-hot test-measure test-measure-hot

@@ -66,7 +66,7 @@ marks the runs whose sources have changed since.
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
-| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and a formal proof of the lookup; open closure items in the known issues |
+| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds (seven of them on the default build only in CI) and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and a formal proof of the lookup; open closure items in the known issues |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
@@ -338,12 +338,16 @@ time. The test stage runs every test group with coverage
 those runs (`make coverage-report`), so the tests run once.
 
 CI runs the ci share of the sized tests (`TEST_SIZE=ci`, the default).
-Only the dequantizer test is sized. Its ci share has 20,000 INT8 rows of
-D = 256, each with its own (scale, bias) pair, and 2,000 INT4 rows, against
-200,000 and 20,000 at full size, and it still puts every code on every lane
-and reaches every format and cover point. Every other test group runs the
-same seeds and cases in CI as at full size. `make test-full` runs every
-test group at full size and is not part of CI. Every Verilator build keeps
+Two test groups are sized. The dequantizer test's ci share has 20,000 INT8
+rows of D = 256, each with its own (scale, bias) pair, and 2,000 INT4 rows,
+against 200,000 and 20,000 at full size, and it still puts every code on
+every lane and reaches every format and cover point. The ci share of
+`test-top-directed` leaves out 24 of its 40 small-build runs, each of a
+case that also runs on the default build, so CI runs 67 of the group's 91
+runs. The runs left out hit no coverage point that the group's other runs
+miss, with the points of each build counted apart. Every other test group runs the same
+seeds and cases in CI as at full size. `make test-full` runs every test
+group at full size and is not part of CI. Every Verilator build keeps
 its modules out of line (`-fno-inline`), which cuts the compile time of the
 testbenches with the 64 dequantizer lanes to a fraction. A mutant run stops
 at its first failing check (`STOP_ON_ERROR=1`), so the rest of its test
@@ -374,7 +378,7 @@ minutes.
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, the release order at F = 2, and the cache lookup at 4 sets of 2 ways), and a bounded check of the cache's fill engine. The formal section of the test plan gives the harnesses, sizes and tasks. |
 | `make mutants` | The 36 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables and 3 from the lines of the hot-row cache), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
-| `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
+| `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build at full size, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
 | `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI. |
 
