@@ -1299,7 +1299,8 @@ the sources with the pinned hot-row cache and the 512-entry row table, on
 151 run files: every unit test
 group, ``test-macros``, the ``test-top`` and ``test-top-directed`` runs on
 all three builds and the measurements. Every one of the 119 cover points and
-covergroup bins was hit. The package functions, reported only, had 46 of 62
+covergroup bins was hit. The ci share of ``test-top-directed`` has since
+left out 24 of those runs, which hit no point that the others miss. The package functions, reported only, had 46 of 62
 lines (74.2%) and 9 of 18 branches (50.0%).
 
 .. list-table::
@@ -1377,6 +1378,64 @@ after more than 5,700 s and 2,100 s. Since then the coverage build of the
 default ``tb_top`` took 325 s against 209 s plain, and the coverage build of
 the small one 246 s. These figures were taken on a shared, loaded machine, so
 they compare with each other but not with another machine.
+
+CPU time of the top-level groups
+--------------------------------
+
+The ``tb_top`` builds take most of the CPU time of the top-level groups. A
+CI run makes four of them and none twice: the instrumented default, small
+and mid builds, which ``test-top``, ``test-top-directed`` and the
+measurements share, and the plain default build on the macro models for
+``test-top-macros``. In ``make test-top`` with coverage, Verilator itself
+took 72 s of CPU time for the three builds, their C++ compile about 580 s
+and the twelve runs with their case generation about 120 s. For the
+default build, the two grouped files of model code compiled at ``-O1`` took
+144 s and the run-once code at ``-O0`` 67 s. At ``-O0`` the model code
+compiled in 83 s, but a random job of the default build then ran 4.2 times
+as long, so every build keeps ``-O1``. An instrumented run also spends about
+0.7 s of CPU time registering its coverage points before its first cycle.
+
+Importing NumPy and ml_dtypes took about 1 s of CPU time for every case,
+most of the generator's time for a small directed case such as
+``starve_d16``. The generator therefore writes all cases of ``make
+test-top``, and each build's cases of ``make test-top-directed``, in one
+process (``fsh_gen.py --batch``). It wrote the same files as one process per
+case for seven directed cases and two random jobs.
+
+The ci share of ``make test-top-directed`` leaves out the small-build runs
+of ``starve_d16``, ``long_bag_first_d64``, ``mean_then_weighted``,
+``offset_decerr``, ``bf16_d80_unaligned``, ``empty_bag_mean``,
+``slverr_last_row``, ``desc_err_behind_held_b``, ``cq_full``,
+``quantized``, ``ecc_clean``, ``stray_after_reset``, ``cycle_stamps``,
+``stop_idle_reset``, ``fp8_specials``, ``fp8_nan_review``,
+``fp8_all_formats`` and seven ``hot_*`` cases. The small-build runs that
+stay were picked from the coverage files of a full-size run, one file per
+run, so that the merged points of the group, with each build's points
+apart, are those of the full size. ``make test-top`` is not sized, because
+eight of its nine random jobs each hit coverage points that no other run of
+the group hits.
+
+The figures below are the user and system CPU time of ``make COVERAGE=1
+VLT_JOBS=2 test-<group>`` (``test-top`` first, on an empty build folder),
+one run of each, on a shared machine with a load of about 20 on six cores.
+They compare with each other but not with another machine.
+
+======================  ==========  =========
+Group                   Before (s)  After (s)
+======================  ==========  =========
+``test-top``            772         774
+``test-top-directed``   459         253
+``test-measure``        40          36
+``test-measure-hot``    15          11
+``test-top-macros``     297         275
+total                   1,583       1,348
+======================  ==========  =========
+
+Only ``test-top-directed`` changed its runs. The other differences come
+from the generator's start and from the load of the machine.
+
+At full size (``TEST_SIZE=full``), ``make test-top-directed`` passed all 91
+runs in 288 s of CPU time, on builds made by ``make test-top``.
 
 Mutant rows
 ===========
