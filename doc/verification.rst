@@ -1300,7 +1300,10 @@ the sources with the pinned hot-row cache and the 512-entry row table, on
 group, ``test-macros``, the ``test-top`` and ``test-top-directed`` runs on
 all three builds and the measurements. Every one of the 119 cover points and
 covergroup bins was hit. The ci share of ``test-top-directed`` has since
-left out 24 of those runs, which hit no point that the others miss. The package functions, reported only, had 46 of 62
+left out 24 of those runs, which hit no point that the others miss. With the
+top-level groups run again at the ci share and the unit groups' files of
+that run, ``make coverage-report`` gave the same figures and the same missed
+points from 127 run files. The package functions, reported only, had 46 of 62
 lines (74.2%) and 9 of 18 branches (50.0%).
 
 .. list-table::
