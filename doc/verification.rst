@@ -764,6 +764,34 @@ cache. Before the cache the BF16 run gave 0.991 and 0.987.
 The FP8 run delivered 16,448 pieces into the pooling unit, about one a
 cycle.
 
+Every measurement also prints the time of each job from its start stamp to
+its end stamp, which leaves out the register accesses and completion polls
+of the testbench. These share one random stream with the memory models, so
+a run at the same seed on changed sources sees other read latencies.
+``make measure-gather-seeds`` therefore runs the BF16 case again on the same
+memory contents at the testbench seeds in ``GATHER_SEEDS`` (1 to 32 unless
+set) and gives the mean, least and greatest figures and job times. You
+should compare sources by these means. The target is not part of CI.
+
+=================  ==================  ==================  ====================
+Sources            Into the pooling    At the read ports   Job cycles
+                   unit
+=================  ==================  ==================  ====================
+With the cache     0.992 (0.977 to     0.987 (0.979 to     9,844 (9,788 to
+                   0.998)              0.987)              9,938)
+Before the cache   0.992 (0.982 to     0.987 (0.984 to     9,830 (9,764 to
+                   0.997)              0.988)              9,906)
+=================  ==================  ==================  ====================
+
+At seed 122, the seed of ``make measure-gather``, the job took 9,836 cycles
+with the cache and 9,848 before it, although the run ended 181 cycles
+later. The lookup stage of the cache places every row request four cycles
+later at the issuer. This delays the first row burst of a job but not the
+rate, because in this run the row requests queue at the issuer for free
+read IDs, which hides the lookup's latency. The mean job time is 14 cycles
+longer with the cache, a difference that 32 seeds do not resolve from the
+spread between seeds.
+
 Row burst assertions
 --------------------
 

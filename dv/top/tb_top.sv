@@ -970,6 +970,12 @@ module tb_top
     previous_start = start_stamp;
     previous_end   = end_stamp;
     if (job_last_b_cycle.exists(k)) previous_written_end = end_stamp;
+
+    // Give a measurement the engine's own time for the job, which leaves out the testbench's
+    // register accesses and completion polls
+    if (measure_kind != "")
+      $display("measure: job %0d took %0d cycles from its start stamp to its end stamp", k,
+               end_stamp - start_stamp);
   endtask
 
   // A job with a flip armed ahead of it, or after a memory patch, is rung only once every earlier

@@ -224,6 +224,45 @@ measure-gather: top-build/default
 	if ! grep -q '^PASS' $(GATHER_DIR)/fp8/result || [ -z "$$fp8" ]; then failed="$$failed FP8"; fi; \
 	if [ -n "$$failed" ]; then echo "measure-gather: FAILED:$$failed"; exit 1; fi
 
+# The BF16 gather case again at other testbench seeds, on the same memory contents. The memory
+# models, register accesses and completion polls share one random stream, so changed sources
+# see other read latencies at the same seed. Compare sources by the mean over seeds and by the
+# job time between the stamps, which leaves out the testbench's own accesses. No target, not in CI
+GATHER_SEEDS     ?= $(shell seq 1 32)
+GATHER_SEEDS_DIR := $(BUILD)/measure-gather/seeds
+
+.PHONY: measure-gather-seeds
+measure-gather-seeds: top-build/default
+	@if [ -z "$(strip $(GATHER_SEEDS))" ]; then echo "measure-gather-seeds: GATHER_SEEDS is empty"; exit 1; fi
+	@if [ "$$(cat $(TOP_BUILD)/default/build.rc)" != 0 ]; then \
+	  tail -n 30 $(TOP_BUILD)/default/build.log; echo "measure-gather-seeds: build failed"; exit 1; fi
+	@dir=$(GATHER_SEEDS_DIR); rm -rf $$dir; mkdir -p $$dir; \
+	echo "measure-gather-seeds: generating measure_gather"; \
+	if ! $(PYTHON) dv/model/fsh_gen.py --case dv/tests/cases/measure_gather.json --build default \
+	    --out $$dir/case > $$dir/gen.log 2>&1; then \
+	  cat $$dir/gen.log; echo "measure-gather-seeds: generator failed"; exit 1; fi; \
+	failed=""; \
+	for seed in $(GATHER_SEEDS); do \
+	  log=$$dir/seed_$$seed.log; \
+	  echo "measure-gather-seeds: running seed $$seed"; \
+	  timeout $(TOP_TIMEOUT) $(TOP_BUILD)/default/obj/tb_top $(VLT_RUN) +verilator+seed+$$seed \
+	    +case=$$dir/case $$(cat $$dir/case/plusargs.txt) > $$log 2>&1; rc=$$?; \
+	  pool=$$(sed -n 's/^measure: gather into the pooling unit \([0-9.]*\) .*/\1/p' $$log); \
+	  port=$$(sed -n 's/^measure: gather at the read ports \([0-9.]*\) .*/\1/p' $$log); \
+	  took=$$(sed -n 's/^measure: job 0 took \([0-9]*\) cycles .*/\1/p' $$log); \
+	  if [ $$rc = 0 ] && grep -q '^PASS top' $$log && [ -n "$$pool" ] && [ -n "$$port" ] && [ -n "$$took" ]; then \
+	    echo "measure-gather-seeds: seed $$seed: $$pool into the pooling unit, $$port at the read ports," \
+	         "job $$took cycles from start to end stamp"; \
+	    echo "$$pool $$port $$took" >> $$dir/figures; \
+	  else echo "measure-gather-seeds: seed $$seed: FAILED (exit $$rc), see $$log"; failed="$$failed $$seed"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "measure-gather-seeds: FAILED seeds:$$failed"; exit 1; fi; \
+	awk '{ for (i = 1; i <= 3; i++) { sum[i] += $$i; if (NR == 1 || $$i < lo[i]) lo[i] = $$i; \
+	       if (NR == 1 || $$i > hi[i]) hi[i] = $$i } } \
+	     END { printf "measure-gather-seeds: %d seeds: %.4f (%.3f to %.3f) into the pooling unit, " \
+	           "%.4f (%.3f to %.3f) at the read ports, job %.1f (%d to %d) cycles\n", NR, \
+	           sum[1] / NR, lo[1], hi[1], sum[2] / NR, lo[2], hi[2], sum[3] / NR, lo[3], hi[3] }' $$dir/figures
+
 # Gather with hits on the small build, then the same gather with the cache emptied first, which
 # has no target of its own. A miss with the row table full also prints the architecture's
 # estimate of the entries the run needs

@@ -79,7 +79,7 @@ marks the runs whose sources have changed since.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Interaction latency | equal to T(F) x D + ((F - 2) mod N) + K for every F and D, no variation | equal for every sample, every F from 2 to F_MAX on all three builds, under random backpressure. With the pinned hot-row cache, equal on the 126, 30 and 78 samples of the three cases and on all 2,007 samples of the regression of seeds 401 to 408 below | `make test-ia`, `make test-top-directed` (cases `latency_every_f_n16`, `latency_every_f_n8`, `latency_every_f_mid`), `make regress REGRESS_SEEDS=401-408` |
-| Gather | at least 90% of 128 bytes a cycle | With the pinned hot-row cache, 98.4% into the pooling unit and 98.6% at the read ports, with no cache lookups in the run, at both row-table sizes. Before the cache, 99.1% and 98.7%. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather` |
+| Gather | at least 90% of 128 bytes a cycle | With the pinned hot-row cache, 98.4% into the pooling unit and 98.6% at the read ports, with no cache lookups in the run, at both row-table sizes. Before the cache, 99.1% and 98.7%. At testbench seeds 1 to 32, a mean of 99.2% into the pooling unit both with the cache and before it, and a mean job time of 9,844 and 9,830 cycles, so the figures of one seed differ by the draw of read latencies. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather`, `make measure-gather-seeds` |
 | Gather with hits | at least 90% of 128 bytes a cycle into pooling on the small build, BF16 rows at D = 64, 75% of lookups to pinned rows | met: 97.8%, with a peak of 445 of the row table's 512 entries. Without pinned rows 30.7%, with a peak of 116 entries. Pinning saved 3,072 of 4,112 row bursts, as the model predicts. Measured with the cache | `make measure-hot` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | With the pinned hot-row cache, 1280.7 cycles a sample against 1280 (1.001), with no cache lookups in the run, at both row-table sizes. Before the cache, 1280.2 | `make measure-overlap` |
 | Bit-exact results | at least 99% of jobs | With the pinned hot-row cache and the row table at 256 entries, 100% of 832 jobs: seeds 401 to 408 and the directed cases on each build, default 379 of 379, small 297 of 297, mid 156 of 156. The 240 random jobs held 60 pin, 27 unpin-list and 9 unpin-all jobs and 61 gathers with cache hits, and the directed cases 70 pin, 6 unpin-list and 6 unpin-all jobs and 64 gathers with hits, of which the mid build's only cache case, `hot_ue_wide`, holds 4 pin jobs and 2 gathers with hits. With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=401-408`, `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
@@ -375,6 +375,7 @@ minutes.
 | `make mutants` | The 36 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables and 3 from the lines of the hot-row cache), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
+| `make measure-gather-seeds` | The BF16 case of `make measure-gather` on the same memory contents at the testbench seeds in `GATHER_SEEDS` (1 to 32 unless set), with the figures and the job time between the stamps of each run and their mean, least and greatest values. It has no target. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
 | `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI. |
 
