@@ -394,12 +394,19 @@ closure still lacks.
        case is ``hot_ue_wide``, so its pin and unpin jobs come mostly from
        random cases. Random seeds that check ``STOP``, fill the completion
        queue or flip scratchpad bits get no pin jobs.
-   * - Gather without lookups is slower with the cache
-     - ``make measure-gather`` gives 0.984 of 128 bytes a cycle into the
-       pooling unit and 0.986 at the read ports, where the sources before
-       the cache gave 0.991 and 0.987. The run ends 181 cycles later
-       (10,228 against 10,047 cycles). The target of 0.90 is still met, and
-       the cause is not known.
+   * - The gather figure rests on one testbench seed
+     - The read port models, the register accesses and the completion
+       polls of ``tb_top`` draw from one random stream, so a change of the
+       testbench or of the engine's timing gives the run of
+       ``make measure-gather`` other read latencies from the same seed.
+       When the cache was added, its figure into the pooling unit went from
+       0.991 to 0.984, within the spread over seeds that the test plan gives
+       (Verification, section Top level), and its run from 10,047 to
+       10,228 cycles, while the job itself took 12 cycles less. The longer
+       run lies in the testbench, which now reads ``BUILD2`` and the seven
+       ``HOT_*`` registers before its first doorbell and the counters again
+       after the job, and whose completion poll comes at another random
+       cycle. CI measures one seed only.
    * - The fill engine's part of the cache proofs is bounded
      - ``make formal`` proves by induction that a lookup hits only a valid
        entry holding the request's row and that at most one valid way holds
