@@ -14,6 +14,11 @@ HOT_CONFIGS := default:-GHOT_SETS=256:-GHOT_WAYS=4:-GHOT_BEATS=1024:-GD_MAX=256:
                small:-GHOT_SETS=128:-GHOT_WAYS=4:-GHOT_BEATS=512:-GD_MAX=64:3 \
                mid:-GHOT_SETS=64:-GHOT_WAYS=2:-GHOT_BEATS=256:-GD_MAX=128:4
 
+# The runs take seconds and each build minutes, so the C++ is compiled without
+# optimization. Loops stay rolled, because the testbench's tasks are inlined at
+# every call and their unrolled loops more than doubled the C++.
+HOT_VLT_FLAGS := $(HOT_DIR)/hot.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
 .PHONY: test-hot
 test-hot:
 	@mkdir -p $(HOT_BUILD)
@@ -23,7 +28,7 @@ test-hot:
 	  name=$${cfg%%:*}; params=$$(echo $${cfg#*:} | tr ':' '\n' | grep '^-G' | tr '\n' ' '); \
 	  seeds=$$(echo $${cfg#*:} | tr ':' '\n' | grep -v '^-G' | tr '\n' ' '); \
 	  echo "hot: building the $$name build ($$params)"; \
-	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_hot $$params \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_hot $$params $(HOT_VLT_FLAGS) \
 	    -Mdir $(HOT_BUILD)/obj_$$name -o tb_hot $(HOT_RTL) $(HOT_CHK) $(HOT_DIR)/tb_hot.sv \
 	    > $(HOT_BUILD)/build_$$name.log 2>&1 || \
 	    { tail -40 $(HOT_BUILD)/build_$$name.log; echo "FAIL hot: $$name build"; exit 1; }; \
