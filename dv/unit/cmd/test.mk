@@ -14,13 +14,17 @@ CMD_CHK     := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_ram_1r1w_chk.sv dv/chk/fsh_cmd_
 CMD_TB      := $(CMD_DIR)/tb_cmd_pkg.sv $(CMD_DIR)/tb_cmd_creq.sv $(CMD_DIR)/tb_cmd_idx.sv \
                $(CMD_DIR)/tb_cmd_ow.sv $(CMD_DIR)/tb_cmd_hot.sv $(CMD_DIR)/tb_cmd.sv
 
+# The runs take seconds and each build minutes, so the C++ is compiled without
+# optimization, and the testbench's loops stay rolled.
+CMD_VLT_FLAGS := $(CMD_DIR)/cmd.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0"
+
 .PHONY: test-cmd
 test-cmd:
 	@mkdir -p $(CMD_BUILD)
 	@for build in default small; do \
 	  if [ $$build = small ]; then params="$(CMD_SMALL)"; else params=""; fi; \
 	  echo "cmd: building the $$build build"; \
-	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_cmd $$params \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_cmd $$params $(CMD_VLT_FLAGS) \
 	    -Mdir $(CMD_BUILD)/obj_$$build -o tb_cmd $(CMD_RTL) $(CMD_CHK) $(CMD_TB) \
 	    > $(CMD_BUILD)/build_$$build.log 2>&1 || \
 	    { cat $(CMD_BUILD)/build_$$build.log; echo "FAIL cmd: $$build build"; exit 1; }; \
