@@ -11,6 +11,12 @@ ROB_CHK    := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_rr_arb_ch
               dv/chk/fsh_ram_1r1w_chk.sv dv/chk/fsh_issue_chk.sv dv/chk/fsh_rob_chk.sv \
               dv/chk/fsh_rob_win_chk.sv
 ROB_TB     := $(ROB_DIR)/tb_rob.sv
+
+# Loops stay rolled and the C++ is compiled at -O1, not -O2, which cuts a
+# coverage build to under a third of its CPU time. At -O0 the runs took eight
+# times as long. test-rob_gather takes the same flags, so that ccache finds its
+# build among those of test-rob.
+ROB_VLT_FLAGS := $(ROB_DIR)/rob.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
 # Build name, parameters, then seed:phases runs
 ROB_CONFIGS := two:-GNUM_RD_PORTS=2:-GIDS_PER_PORT=64:1=all:2=mixed \
                one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed,ctl_shared,hot
@@ -23,7 +29,7 @@ test-rob:
 	  ports=$${rest%%:*}; rest=$${rest#*:}; \
 	  ids=$${rest%%:*}; runs=$$(echo $${rest#*:} | tr ':' ' '); \
 	  echo "rob: building $$name ($$ports $$ids)"; \
-	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_rob $$ports $$ids \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_rob $$ports $$ids $(ROB_VLT_FLAGS) \
 	    -Mdir $(ROB_BUILD)/$$name -o tb_rob $(ROB_RTL) $(ROB_CHK) $(ROB_TB) \
 	    > $(ROB_BUILD)/build_$$name.log 2>&1 || \
 	    { tail -40 $(ROB_BUILD)/build_$$name.log; echo "FAIL rob: build $$name"; exit 1; }; \
@@ -47,7 +53,7 @@ ROB_WRITE_LAT := 20
 test-rob_gather:
 	@mkdir -p $(BUILD)/rob_gather
 	@echo "rob_gather: building"
-	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_rob -GNUM_RD_PORTS=2 -GIDS_PER_PORT=64 \
+	@$(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_rob -GNUM_RD_PORTS=2 -GIDS_PER_PORT=64 $(ROB_VLT_FLAGS) \
 	  -Mdir $(BUILD)/rob_gather/obj -o tb_rob $(ROB_RTL) $(ROB_CHK) $(ROB_TB) \
 	  > $(BUILD)/rob_gather/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/rob_gather/build.log; echo "FAIL rob_gather: build"; exit 1; }
