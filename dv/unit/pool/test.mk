@@ -13,6 +13,9 @@ POOL_RTL   := rtl/fsh_pkg.sv rtl/fsh_lzc.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_rou
 POOL_CHK   := dv/chk/fsh_deq_chk.sv dv/chk/fsh_pool_chk.sv
 POOL_TB    := $(POOL_DIR)/tb_pool.sv
 
+# Loops stay rolled and the C++ is compiled at -O1, not -O2, to shorten the builds
+POOL_VLT_FLAGS := $(POOL_DIR)/pool.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
+
 # The reduced lane build that layout uses, run on the first seed only. Each build
 # runs as soon as it is built, so a mutant run stops before the second build.
 POOL_REDUCED_LANES := 2
@@ -31,7 +34,7 @@ test-pool:
 	    echo "pool: building"; \
 	  else params="-GLANES=$(POOL_REDUCED_LANES)"; seeds="$(POOL_REDUCED_SEEDS)"; log=build_reduced.log; \
 	    echo "pool: building at LANES $(POOL_REDUCED_LANES)"; fi; \
-	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_pool $$params \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_pool $$params $(POOL_VLT_FLAGS) \
 	    -Mdir $(POOL_BUILD)/obj_$$build -o tb_pool $(POOL_RTL) $(POOL_CHK) $(POOL_TB) \
 	    > $(POOL_BUILD)/$$log 2>&1 || \
 	    { cat $(POOL_BUILD)/$$log; echo "FAIL pool: $$build build"; exit 1; }; \

@@ -1,0 +1,3 @@
+`verilator_config
+// Count line coverage in the RTL only, which keeps the testbench's C++ smaller
+coverage_off -file "*dv/unit/pool/*"
