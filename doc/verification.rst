@@ -1273,18 +1273,20 @@ counter needs 2^32 increments to saturate, which no run of the unit test
 reaches.
 
 =======  ====  ======  ========
-Build    Seed  Cycles  Run time
+Build    Seed  Cycles  CPU time
 =======  ====  ======  ========
-default  1     27,555  0.95 s
-default  2     26,294  0.86 s
-small    3     24,966  0.64 s
-mid      4     24,720  0.42 s
+default  1     27,555  8.7 s
+default  2     26,294  9.0 s
+small    3     24,966  8.1 s
+mid      4     24,720  6.3 s
 =======  ====  ======  ========
 
 The cycles are those that ``make test-hot`` prints at the end of each run,
-and the run times are the median wall-clock seconds of three runs of each
-simulation on a shared machine. The Verilator build of each testbench takes
-minutes and dominates the time of the target.
+and the CPU times are those that Verilator reports at the end of each run of
+``make test-hot COVERAGE=1``, whose builds are compiled at ``-O0`` (see
+Build options of the unit tests). The Verilator build of each testbench
+took 86 to 111 s of CPU time in that run and still dominates the time of
+the target.
 
 Measured coverage
 =================
@@ -1373,6 +1375,51 @@ after more than 5,700 s and 2,100 s. Since then the coverage build of the
 default ``tb_top`` took 325 s against 209 s plain, and the coverage build of
 the small one 246 s. These figures were taken on a shared, loaded machine, so
 they compare with each other but not with another machine.
+
+Build options of the unit tests
+-------------------------------
+
+The unit testbenches call their model and memory tasks from many places.
+Verilator inlines every call and unrolls the constant loops of the inlined
+code, so the testbench of the hot-row cache came to 53 MB of C++ and that of
+the reorder buffer to 25 MB. Their runs take seconds, and nearly all of the
+CPU time of these groups went into the C++ compile. The groups below are
+therefore built with these changes to the Verilator flags:
+
+* ``--unroll-count 4``, so that the testbench's loops stay rolled
+* C++ at ``-O0`` (``test-hot``, ``test-cmd``) or ``-O1`` (``test-rob``,
+  ``test-rob_gather``, ``test-pool``) instead of ``-O2``
+* a control file in the test's folder that leaves the testbench's own files
+  out of line coverage, because the report counts only the files in ``rtl/``
+
+The seeds, runs and checks are unchanged. Every run of these groups printed
+the same log as before apart from Verilator's time report and the path of
+its vector file, and hit the same RTL line and branch points and the same
+cover points. ``tb_hot`` still counts its 61 scenarios and fails on any
+that is never reached.
+
+The figures below are the CPU time (user and system) of one
+``make test-<group> COVERAGE=1 VLT_JOBS=2`` each, before and after the
+change, without ccache, on a shared and loaded machine. CI compiles through
+ccache, so there ``test-rob_gather`` takes its build from the cache that
+``test-rob`` filled.
+
+==============  =======  =======  =======  =======  ======  ======
+Group           Total              Builds           Runs
+--------------  ----------------  ----------------  --------------
+\               before   after    before   after    before  after
+==============  =======  =======  =======  =======  ======  ======
+``hot``         1,257 s  316 s    1,252 s  284 s    4 s     32 s
+``cmd``         441 s    204 s    434 s    155 s    6 s     49 s
+``rob``         464 s    143 s    446 s    132 s    18 s    11 s
+``rob_gather``  207 s    84 s     205 s    83 s     1.4 s   0.5 s
+``pool``        187 s    135 s    166 s    110 s    15 s    18 s
+==============  =======  =======  =======  =======  ======  ======
+
+At ``-O0`` the runs of ``tb_hot`` and ``tb_cmd`` take five to twelve times
+as long as at ``-O2``, which their short runs afford. The runs of ``tb_rob`` at
+``-O0`` took eight times as long as at ``-O1``, so that testbench is built
+at ``-O1``.
 
 Mutant rows
 ===========
