@@ -14,6 +14,9 @@ MACROS_KINDS  := flops asap7
 MACROS_FLAGS_flops :=
 MACROS_FLAGS_asap7 := $(MACROS_DEFINE) $(MACROS_MODELS)
 
+# Loops stay rolled and the C++ is compiled at -O1, not -O2, to shorten the builds
+MACROS_VLT_FLAGS := $(MACROS_DIR)/macros.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
+
 .PHONY: test-macros
 test-macros:
 	@mkdir -p $(addprefix $(MACROS_BUILD)/,$(MACROS_KINDS))
@@ -28,7 +31,7 @@ test-macros:
 	    { cat $(MACROS_BUILD)/slang_$(b).log; echo "FAIL macros: slang, $(b) build"; exit 1; };) true
 	@for kind in $(MACROS_KINDS); do \
 	  echo "macros: building tb_macros, $$kind"; \
-	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_macros \
+	  $(VERILATOR) $(VLT_FLAGS) $(MACROS_VLT_FLAGS) --timescale 1ns/1ps --top-module tb_macros \
 	    $$(if [ $$kind = asap7 ]; then echo "$(MACROS_FLAGS_asap7)"; fi) \
 	    -Mdir $(MACROS_BUILD)/$$kind/obj -o tb_macros $(MACROS_RTL) $(MACROS_CHK) $(MACROS_TB) \
 	    > $(MACROS_BUILD)/$$kind/build.log 2>&1 || \

@@ -1,0 +1,4 @@
+`verilator_config
+// Count line coverage in the RTL only, which keeps the testbench's C++ smaller
+coverage_off -file "*dv/macros/*"
+coverage_off -file "*dv/unit/prims/tb_ram.sv"
