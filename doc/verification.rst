@@ -1388,9 +1388,10 @@ therefore built with these changes to the Verilator flags:
 
 * ``--unroll-count 4``, so that the testbench's loops stay rolled
 * C++ at ``-O0`` (``test-hot``, ``test-cmd``) or ``-O1`` (``test-rob``,
-  ``test-rob_gather``, ``test-pool``) instead of ``-O2``
+  ``test-rob_gather``, ``test-pool``, ``test-macros``) instead of ``-O2``
 * a control file in the test's folder that leaves the testbench's own files
-  out of line coverage, because the report counts only the files in ``rtl/``
+  (and the macro models) out of line coverage, because the report counts
+  only the files in ``rtl/``
 
 The seeds, runs and checks are unchanged. Every run of these groups printed
 the same log as before apart from Verilator's time report and the path of
@@ -1400,7 +1401,9 @@ that is never reached.
 
 The figures below are the CPU time (user and system) of one
 ``make test-<group> COVERAGE=1 VLT_JOBS=2`` each, before and after the
-change, without ccache, on a shared and loaded machine. CI compiles through
+change, without ccache, on a shared and loaded machine. The builds are the
+Verilator runs with their C++ compile, and the lint steps of
+``test-macros`` (62 s in both runs) count in its total only. CI compiles through
 ccache, so there ``test-rob_gather`` takes its build from the cache that
 ``test-rob`` filled.
 
@@ -1414,6 +1417,7 @@ Group           Total              Builds           Runs
 ``rob``         464 s    143 s    446 s    132 s    18 s    11 s
 ``rob_gather``  207 s    84 s     205 s    83 s     1.4 s   0.5 s
 ``pool``        187 s    135 s    166 s    110 s    15 s    18 s
+``macros``      159 s    148 s    96 s     81 s     1.2 s   2.7 s
 ==============  =======  =======  =======  =======  ======  ======
 
 At ``-O0`` the runs of ``tb_hot`` and ``tb_cmd`` take five to twelve times

@@ -346,13 +346,13 @@ same seeds and cases in CI as at full size. `make test-full` runs every
 test group at full size and is not part of CI. Every Verilator build keeps
 its modules out of line (`-fno-inline`), which cuts the compile time of the
 testbenches with the 64 dequantizer lanes to a fraction. The testbenches of
-the hot-row cache, the command processor, the reorder buffer and the pooling
-unit are compiled at `-O0` or `-O1` instead of `-O2`, with their loops left
-rolled (`--unroll-count 4`) and their own files left out of line coverage,
-because their runs take seconds and their builds took minutes (Verification,
-section Build options of the unit tests). A mutant run stops
-at its first failing check (`STOP_ON_ERROR=1`), so the rest of its test
-group is skipped.
+the hot-row cache, the command processor, the reorder buffer, the pooling
+unit and the RAM macros are compiled at `-O0` or `-O1` instead of `-O2`,
+with their loops left rolled (`--unroll-count 4`) and their own files left
+out of line coverage, because their runs take seconds and their builds took
+minutes (Verification, section Build options of the unit tests). A mutant
+run stops at its first failing check (`STOP_ON_ERROR=1`), so the rest of its
+test group is skipped.
 
 CI does not yet fit in an hour on two cores. A clean run of `.ci/run` with
 an empty HOME, pinned to two cores with `taskset` (so `nproc` gives 2 and
