@@ -1422,8 +1422,16 @@ Group           Total              Builds           Runs
 
 At ``-O0`` the runs of ``tb_hot`` and ``tb_cmd`` take five to twelve times
 as long as at ``-O2``, which their short runs afford. The runs of ``tb_rob`` at
-``-O0`` took eight times as long as at ``-O1``, so that testbench is built
-at ``-O1``.
+``-O0`` took nine to ten times as long as at ``-O1``, so that testbench is
+built at ``-O1``. With ccache, as in CI, ``make test-rob`` took 131 s and a
+``make test-rob_gather`` after it 7 s, because every compile of the second
+was found in the cache.
+
+The other unit groups keep their flags. The C++ of ``tb_ia`` (already at
+``-O0``) is mostly that of the array, which rolled loops hardly shrink, and
+``test-idx`` spends most of its time in its ten runs. With the same flags at
+``-O1``, ``make test-idx COVERAGE=1`` took 136 s before and after, because
+its runs slowed by as much as its builds gained.
 
 Mutant rows
 ===========

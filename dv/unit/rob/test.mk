@@ -13,7 +13,7 @@ ROB_CHK    := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_rr_arb_ch
 ROB_TB     := $(ROB_DIR)/tb_rob.sv
 
 # Loops stay rolled and the C++ is compiled at -O1, not -O2, which cuts a
-# coverage build to under a third of its CPU time. At -O0 the runs took eight
+# coverage build to under a third of its CPU time. At -O0 the runs took nine
 # times as long. test-rob_gather takes the same flags, so that ccache finds its
 # build among those of test-rob.
 ROB_VLT_FLAGS := $(ROB_DIR)/rob.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
