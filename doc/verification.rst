@@ -1429,7 +1429,7 @@ was found in the cache.
 
 The other unit groups keep their flags. The C++ of ``tb_ia`` (already at
 ``-O0``) is mostly that of the array, which rolled loops hardly shrink, and
-``test-idx`` spends most of its time in its ten runs. With the same flags at
+``test-idx`` spends most of its time in its eleven runs. With the same flags at
 ``-O1``, ``make test-idx COVERAGE=1`` took 136 s before and after, because
 its runs slowed by as much as its builds gained.
 
