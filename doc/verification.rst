@@ -1425,7 +1425,11 @@ as long as at ``-O2``, which their short runs afford. The runs of ``tb_rob`` at
 ``-O0`` took nine to ten times as long as at ``-O1``, so that testbench is
 built at ``-O1``. With ccache, as in CI, ``make test-rob`` took 131 s and a
 ``make test-rob_gather`` after it 7 s, because every compile of the second
-was found in the cache.
+was found in the cache. One ``make coverage-clean test COVERAGE=1`` of these
+six groups alone, through an empty ccache with two groups at a time, took
+252 s (``hot``), 169 s (``cmd``), 137 s (``rob``), 8 s (``rob_gather``),
+132 s (``pool``) and 133 s (``macros``), 831 s in all, and hit the same
+points as the six runs before the change.
 
 The other unit groups keep their flags. The C++ of ``tb_ia`` (already at
 ``-O0``) is mostly that of the array, which rolled loops hardly shrink, and
