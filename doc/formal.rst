@@ -27,42 +27,77 @@ engine's allocation rules, which are checked together with property 8 only
 to a bound of 18 cycles after reset.
 
 ===  =============================  ============  ==========================  ==========  ==========
-#    Property                       Harness       Sizes                       Depth       Time
+#    Property                       Harness       Sizes                       Depth       CPU time
 ===  =============================  ============  ==========================  ==========  ==========
-1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      9 min
+1    Each row is released once, in  fml_rob_top   2 ports, 4 IDs a port, 16   proved      1,040 s
      order within its bag                         entries, up to 3 rows a                 in 24 tasks
                                                   bag
-2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      3 s
+2    No live row-burst ID is        fml_id_top    2 ports, 4 IDs a port       proved      2 s
      reissued
-3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      50 s, 36 s
+3    Each pair i < j is produced    fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      51 s, 30 s
      once, at its flattened index   fml_out_top
-4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      50 s, 36 s
+4    The last output-buffer write   fml_ia_top,   N = 2, D = 16, F = 2 to 6   proved      51 s, 30 s
      lands L(F, D) cycles after     fml_out_top
      the sample start
-5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      36 s
+5    No output slot is written      fml_out_top   N = 2, D = 16, F = 2 to 6   proved      30 s
      between the completion of
      its row and its free
-6    A lookup hits only a valid     fml_hot_top   4 sets, 2 ways, 16 beats,   proved      53 s
+6    A lookup hits only a valid     fml_hot_top   4 sets, 2 ways, 16 beats,   proved      42 s
      entry whose address, format                  D up to 32
      and D equal the request's
-7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     53 s,
-     the row of a lookup                          D up to 32                  rules to    8 min
+7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     42 s,
+     the row of a lookup                          D up to 32                  rules to    39 s
                                                                               18 cycles
-8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   18 cycles   8 min
+8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   18 cycles   39 s
      a beat of a valid entry                      D up to 32
 ===  =============================  ============  ==========================  ==========  ==========
 
-The engine is ``smtbmc bitwuzla`` throughout. Times are wall-clock times
-from ``make formal`` with the default two release-order tasks at a time
-(``FML_ROB_JOBS``), held to three cores of a loaded eight-core machine. The
-release-order time runs from its model build to the end of its last task,
-and its 24 tasks took 12 minutes together. The proofs run side by side, so
-the release-order proof sets the length of ``make formal``, which took 10
-minutes with its Verilator runs. Run one task at a time, the release-order
-proof took 26 minutes of wall time and 23 minutes of CPU together with its
-Verilator run. The two cache proofs were timed with ``make formal-proofs``
-on the same loaded machine, one proof at a time beside the release-order
-tasks. The lookup proof took 47 s of CPU and the bounded proof 6 minutes.
+The engine is ``smtbmc bitwuzla`` throughout. The CPU times are the user
+and system time that sby gives for each proof, which includes Yosys,
+yosys-smtbmc and the solver, in one run of ``make formal FML_ROB_JOBS=1`` on
+a shared six-core machine under heavy load. The release-order time is the sum over its tasks,
+whose largest took 129 s (``slot_queue_rows``), 123 s (``slot_order``) and
+94 s (``fetch_data``). These figures are noisy on a loaded machine. The
+task ``released`` took 88 s, 113 s and 139 s in three runs with the same
+settings.
+
+The whole target, run without a compiler cache, took the figures below by
+``/usr/bin/time``. The Verilator runs were also timed alone with ``make
+formal-sims``, once with an empty compiler cache and once with the cache
+filled, as ``.ci/run`` sets it up (``OBJCACHE=ccache``).
+
+====================================  ==========  ==========
+Run                                   CPU time    Wall time
+====================================  ==========  ==========
+``make formal FML_ROB_JOBS=1``        1,595 s     2,639 s
+``make formal-sims``, empty cache     292 s       354 s
+``make formal-sims``, filled cache    97 s        103 s
+====================================  ==========  ==========
+
+Most of the time of ``make formal-sims`` goes into its four Verilator
+builds, because the runs themselves took 49 s together. No other stage builds these
+testbenches. The cache testbench is the mid build of ``test-hot`` with the
+checker bound in, but the test stage compiles it with coverage and other
+optimization flags, so the compiler cache shares nothing between the two.
+
+The figure of ``/usr/bin/time`` includes the solvers of every proof that
+ends. When sby stops a proof at its time limit, it kills yosys-smtbmc and
+the solver without waiting for them, so their time is missing from the
+figure. A release-order task given a 40 s limit was counted at 4 s, while
+its solver had used at least 13 s when it was killed. A stage that fails on a time limit
+therefore reports too little CPU time.
+
+Bitwuzla was compared with Yices, Boolector and Z3 on single release-order
+tasks. Yices saved up to 4 s on each of the smallest tasks (``counters``,
+``skid``, ``slot_queue``, ``records`` and ``check``), which is within the
+noise, but took over twice as long or ran into its limit on ``released``,
+``slot_rows`` and ``records_found``. Boolector and Z3 were slower wherever
+they were tried. yosys-smtbmc always unrolls for Bitwuzla, and turning off
+its check that the assumptions can be met (``--nopresat``) saved nothing,
+so the engine keeps its defaults. Simplifying the shared model once more
+(``wreduce`` and ``opt -full``) gave 87 s against 113 s on ``released`` and
+69 s against 121 s on ``slot_order`` in runs side by side, but 76 s against
+66 s on ``bag_queue``, so the model is built as before.
 
 Interaction array and output buffer
 ===================================
