@@ -96,8 +96,10 @@ they were tried. yosys-smtbmc always unrolls for Bitwuzla, and turning off
 its check that the assumptions can be met (``--nopresat``) saved nothing,
 so the engine keeps its defaults. Simplifying the shared model once more
 (``wreduce`` and ``opt -full``) gave 87 s against 113 s on ``released`` and
-69 s against 121 s on ``slot_order`` in runs side by side, but 76 s against
-66 s on ``bag_queue``, so the model is built as before.
+69 s against 121 s on ``slot_order`` in runs side by side, but 76 s and
+85 s against 66 s and 84 s on ``bag_queue`` in alternating runs. Its 24
+tasks took 988 s against 1,040 s in one whole run, which is within the
+noise, so the model is built as before.
 
 Interaction array and output buffer
 ===================================
