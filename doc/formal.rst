@@ -55,9 +55,9 @@ to a bound of 18 cycles after reset.
 The engine is ``smtbmc bitwuzla`` throughout. The CPU times are the user
 and system time that sby gives for each proof, which includes Yosys,
 yosys-smtbmc and the solver, in one run of ``make formal FML_ROB_JOBS=1`` on
-a shared six-core machine under heavy load. The release-order time is the sum over its tasks,
-whose largest took 129 s (``slot_queue_rows``), 123 s (``slot_order``) and
-94 s (``fetch_data``). These figures are noisy on a loaded machine. The
+a shared six-core machine under heavy load. The release-order time is the
+sum over its tasks, whose largest took 129 s (``slot_queue_rows``), 123 s
+(``slot_order``) and 94 s (``fetch_data``). These figures are noisy on a loaded machine. The
 task ``released`` took 88 s, 113 s and 139 s in three runs with the same
 settings.
 
@@ -75,8 +75,8 @@ Run                                   CPU time    Wall time
 ====================================  ==========  ==========
 
 Most of the time of ``make formal-sims`` goes into its four Verilator
-builds, because the runs themselves took 49 s together. No other stage builds these
-testbenches. The cache testbench is the mid build of ``test-hot`` with the
+builds, because the runs themselves took 49 s together. No other stage
+builds these testbenches. The cache testbench is the mid build of ``test-hot`` with the
 checker bound in, but the test stage compiles it with coverage and other
 optimization flags, so the compiler cache shares nothing between the two.
 
@@ -84,8 +84,8 @@ The figure of ``/usr/bin/time`` includes the solvers of every proof that
 ends. When sby stops a proof at its time limit, it kills yosys-smtbmc and
 the solver without waiting for them, so their time is missing from the
 figure. A release-order task given a 40 s limit was counted at 4 s, while
-its solver had used at least 13 s when it was killed. A stage that fails on a time limit
-therefore reports too little CPU time.
+its solver had used at least 13 s when it was killed. A stage that fails
+on a time limit therefore reports too little CPU time.
 
 Bitwuzla was compared with Yices, Boolector and Z3 on single release-order
 tasks. Yices saved up to 4 s on each of the smallest tasks (``counters``,
