@@ -138,7 +138,7 @@ formal-sims:
 	@$(foreach s,$(FML_SIMS),mkdir -p $(FML_BUILD)/sim_$(s); \
 	  echo "formal: building $(s) run"; \
 	  { $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module $(FML_SIM_TOP_$(s)) \
-	      $(FML_SIM_GEN_$(s)) -I$(FML_DIR) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	      $(FML_SIM_GEN_$(s)) -I$(FML_DIR) --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	      -Mdir $(FML_BUILD)/sim_$(s)/obj -o tb $(FML_SIM_SRC_$(s)) \
 	      > $(FML_BUILD)/sim_$(s)/build.log 2>&1; \
 	    echo $$? > $(FML_BUILD)/sim_$(s)/build.rc; } & ) wait
