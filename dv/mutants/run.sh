@@ -33,11 +33,11 @@ echo "mutants: compiler cache ${OBJCACHE:-off}"
 # text left its line but occurs exactly once in the same file is moved to it. A row
 # whose text is gone or ambiguous leaves the table for the removed list with its reason.
 relocate() {
-  local id file line kind old new test count found reason
+  local id file line kind old new test start count found reason
   local kept moved=0
   kept=$(mktemp)
   while IFS= read -r row; do
-    IFS=$'\t' read -r id file line kind old new test <<<"$row"
+    IFS=$'\t' read -r id file line kind old new test start <<<"$row"
     if [ "$id" = id ] || [[ "$row" == "#"* ]] || [ "$(sed -n "${line}p" "$file" 2>/dev/null)" = "$old" ]; then
       printf '%s\n' "$row" >> "$kept"
       continue
@@ -47,7 +47,7 @@ relocate() {
     if [ "$count" = 1 ]; then
       found=$(grep -n -x -F -- "$old" "$file" | cut -d: -f1)
       echo "mutants: $id moved from $file:$line to $file:$found"
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$found" "$kind" "$old" "$new" "$test" >> "$kept"
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$found" "$kind" "$old" "$new" "$test" "$start" >> "$kept"
       moved=$((moved + 1))
       continue
     fi
@@ -71,9 +71,32 @@ relocate() {
   rm -f "$kept"
 }
 
-# Apply one row to a fresh copy and run its test
+# Run one test in the copy and set verdict to killed, survived, timeout, build or broken.
+# A kill needs the failing check of a run, so a make, model or generator failure is none.
+run_test() {
+  local copy=$1 log=$2
+  shift 2
+  timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" --no-print-directory "$@" BUILD=build \
+    PYTHON="${PYTHON:-python3}" STOP_ON_ERROR=1 MUTANT_VLT_FLAGS="$vlt_flags" TOP_OPT= > "$log" 2>&1
+  local rc=$?
+  check=$(grep -E '^FAIL [a-z_-]+|^top-case: [^ ]+: FAIL exit [0-9]' "$log" |
+    grep -v -E 'reference model|vectors|generator|differs from|not listed' | head -n 1)
+  if [ "$rc" = 0 ]; then
+    verdict=survived
+  elif [ "$rc" = 124 ] || grep -q -E '^top-case: [^ ]+: FAIL exit 124,' "$log"; then
+    verdict=timeout
+  elif grep -q -E '^FAIL [a-z_-]+: (build( [a-z_]+)?|[a-z]+ build)$|build failed|FAIL \(build\)|^%Error: Exiting due to' "$log"; then
+    verdict=build
+  elif [ -n "$check" ]; then
+    verdict=killed
+  else
+    verdict=broken
+  fi
+}
+
+# Apply one row to a fresh copy and run its test, from the start part where the row names one
 run_row() {
-  local id=$1 file=$2 line=$3 kind=$4 old=$5 new=$6 test=$7
+  local id=$1 file=$2 line=$3 kind=$4 old=$5 new=$6 test=$7 start=$8
   local copy="$build/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -96,25 +119,41 @@ PY
     return
   fi
 
+  # Compile without C++ optimization, because most rows end in their first few thousand
+  # cycles. Split the C++ into one file a module where other rows of the group follow,
+  # so that only the changed module misses the compiler cache.
+  vlt_flags='-MAKEFLAGS OPT_FAST=-O0'
+  [ "$(awk -F'\t' -v t="$test" '$7 == t' "$table" | wc -l)" -gt 1 ] && vlt_flags="--output-groups 0 $vlt_flags"
+
   # A wall-clock time-out is no kill, so it is reported as a row that could not run.
   # The limit covers a tb_top build on a loaded two-core machine, because the
   # testbench's own cycle watchdog ends a hung simulation long before it.
   # A row is killed at its first failing check, so the unit testbenches stop there
   # (STOP_ON_ERROR=1) and the group's later builds and runs are skipped.
-  local start=$SECONDS
-  timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" --no-print-directory "$test" BUILD=build \
-    PYTHON="${PYTHON:-python3}" STOP_ON_ERROR=1 > "$copy/run.log" 2>&1
-  local rc=$? took=$((SECONDS - start))
-
-  # A testbench that does not compile is no kill either
-  if [ "$rc" != 0 ] && [ "$rc" != 124 ] && grep -q -E '^FAIL [a-z_-]+: (build( [a-z_]+)?|[a-z]+ build)$|build failed|FAIL \(build\)|^%Error: Exiting due to' "$copy/run.log"; then
-    rc=build
+  local began=$SECONDS ran=$test
+  if [ "$start" != - ]; then
+    ran="$test $start"
+    run_test "$copy" "$copy/run.log" "$test" $start
+    # Fall back to the whole group when the start part no longer kills
+    if [ "$verdict" = survived ]; then
+      mv "$copy/run.log" "$copy/start.log"
+      echo "mutants: $id passed $test $start, running the whole group"
+      ran="$test after $start passed"
+      run_test "$copy" "$copy/run.log" "$test"
+      cat "$copy/start.log" "$copy/run.log" > "$copy/both.log"
+      mv "$copy/both.log" "$copy/run.log"
+    fi
+  else
+    run_test "$copy" "$copy/run.log" "$test"
   fi
-  case $rc in
-    0) echo "mutants: $id ($kind) $file:$line SURVIVED $test (${took} s)" > "$build/$id.result" ;;
-    124) echo "mutants: $id timed out in $test" > "$build/$id.result" ;;
-    build) echo "mutants: $id does not build in $test" > "$build/$id.result" ;;
-    *) echo "mutants: $id ($kind) $file:$line killed by $test (${took} s)" > "$build/$id.result" ;;
+  local took=$((SECONDS - began))
+
+  case $verdict in
+    killed) echo "mutants: $id ($kind) $file:$line killed by $ran (${took} s): $check" > "$build/$id.result" ;;
+    survived) echo "mutants: $id ($kind) $file:$line SURVIVED $ran (${took} s)" > "$build/$id.result" ;;
+    timeout) echo "mutants: $id timed out in $ran" > "$build/$id.result" ;;
+    build) echo "mutants: $id does not build in $ran" > "$build/$id.result" ;;
+    *) echo "mutants: $id gave no verdict in $ran, see $build/$id.log" > "$build/$id.result" ;;
   esac
 
   # Keep the log and drop the copy, whose testbench builds take most of the disk
@@ -128,15 +167,16 @@ relocate
 
 rm -f "$build"/*.result
 ids=()
-while IFS=$'\t' read -r id file line kind old new test; do
+while IFS=$'\t' read -r id file line kind old new test start; do
   group=${test#test-}
   case " $* " in *" ${group%%/*} "*) ;; *) continue ;; esac
   if [ -n "${MUTANT_IDS:-}" ]; then
     case " $MUTANT_IDS " in *" $id "*) ;; *) continue ;; esac
   fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  echo "mutants: $id $file:$line against $test"
-  run_row "$id" "$file" "$line" "$kind" "$old" "$new" "$test" &
+  start=${start:--}
+  echo "mutants: $id $file:$line against $test$([ "$start" = - ] || echo " from $start")"
+  run_row "$id" "$file" "$line" "$kind" "$old" "$new" "$test" "$start" &
   ids+=("$id")
 done < <(
   # Take one row of each test in turn, so that the first build of a unit is in the

@@ -1,5 +1,9 @@
 # Mutant support: one top-level case on one build, equivalence proofs of surviving rows
 
+# Extra Verilator options of the mutant runs, empty in every other run
+MUTANT_VLT_FLAGS ?=
+VLT_FLAGS += $(MUTANT_VLT_FLAGS)
+
 # Build tb_top for one build and run one case, test-top-case/BUILD/CASE. The mutant rows
 # that only a top-level case kills use it, so each run builds one testbench.
 TOP_CASE_BUILD := $(BUILD)/top-case
