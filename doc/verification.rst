@@ -1383,11 +1383,30 @@ The rows are deliberate test bugs and never enter the product. A row is
 killed when its test fails a check, when an assertion of a bound checker
 fires or when the testbench's cycle watchdog ends the run. A row that does
 not build and a run stopped by the wall-clock time-out are not kills, and
-the run fails on them. You can run some of the rows by listing them:
+the run fails on them. A run that ends without a failing check, for example
+when make, a reference model or a case generator fails, is no kill either.
+It is reported as a row without a verdict, and the run fails. You can run
+some of the rows by listing them:
 
 .. code-block:: sh
 
    make mutants MUTANT_IDS="m35 m36 m37"
+
+The last column of the table, ``start``, names the part of the test that
+kills the row, as make variables of its test group (``IA_BUILDS=n16`` for
+the N = 16 build of the interaction array test, ``POOL_SEEDS=1`` for the
+first seed of the pooling test). That part runs first. When it passes, the
+whole test runs, and the row is a survivor only if that passes too. A row
+with ``-`` runs its whole test, either because the test's first run kills it
+or because it is a listed survivor.
+
+Mutant runs compile their testbenches with ``OPT_FAST=-O0``, because the C++
+compile took most of a row's time and most rows end within a few thousand
+cycles. Where a test has more than one row, Verilator writes one C++ file a
+module (``--output-groups 0``). Every row after the first of its test then
+compiles only the module it changed and takes the rest from ccache. Both
+options reach the builds through ``MUTANT_VLT_FLAGS``, which is empty in
+every other run, so the test groups build as before.
 
 New rows are drawn with ``dv/mutants/draw.sh COUNT SEED SINCE``. The script
 picks lines with ``shuf``, spread evenly over the units and alternating
@@ -1424,7 +1443,11 @@ m37   ``fsh_hot_lookup`` accepts a request    ``test-hot``, which sees a row
       whenever it is ready, without valid     request pass with none expected
 ====  ======================================  ===================================
 
-Of the earlier 33 rows, only m1, m7 and m8 were run again on the sources
-with the split fill engine, with ``MUTANT_IDS="m1 m7 m8"``, and all three
-were still killed. The kills of the other 30 are those of the last full
-``make mutants`` run before the cache's rows were drawn.
+A full ``make mutants`` run on the present sources, with ``MUTANT_JOBS=2``
+and an empty compiler cache, killed all 32 rows at the start part or first
+run that the table names and left the four listed survivors. It took 2,323 s
+of CPU time (user and sys) on a shared, heavily loaded machine. The mutant
+stage of the last six-core CI run before the start column and the mutant
+compile options took 2,814 s. The first row of each test and the survivors'
+whole-test runs build their testbenches from an empty cache. Of the run's
+3,261 C++ compiles, 1,913 came from the cache.

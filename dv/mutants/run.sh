@@ -28,6 +28,7 @@ echo "mutants: compiler cache ${OBJCACHE:-off}"
 [ -f "$table" ] || { echo "mutants: table missing"; exit 1; }
 [ -f "$survivors" ] || { echo "mutants: survivor list missing"; exit 1; }
 [ "$#" -gt 0 ] || { echo "mutants: no tests given"; exit 1; }
+[ -x /usr/bin/time ] || { echo "mutants: /usr/bin/time missing"; exit 1; }
 
 # Find every row's line again, because the RTL moves under the table. A row whose
 # text left its line but occurs exactly once in the same file is moved to it. A row
@@ -76,9 +77,11 @@ relocate() {
 run_test() {
   local copy=$1 log=$2
   shift 2
-  timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" --no-print-directory "$@" BUILD=build \
-    PYTHON="${PYTHON:-python3}" STOP_ON_ERROR=1 MUTANT_VLT_FLAGS="$vlt_flags" TOP_OPT= > "$log" 2>&1
+  /usr/bin/time -f '%U %S' -o "$log.time" timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" \
+    --no-print-directory "$@" BUILD=build PYTHON="${PYTHON:-python3}" STOP_ON_ERROR=1 \
+    MUTANT_VLT_FLAGS="$vlt_flags" TOP_OPT= > "$log" 2>&1
   local rc=$?
+  cpu=$(tail -n 1 "$log.time" | awk -v cpu="$cpu" '{ printf "%.0f", cpu + $1 + $2 }')
   check=$(grep -E '^FAIL [a-z_-]+|^top-case: [^ ]+: FAIL exit [0-9]' "$log" |
     grep -v -E 'reference model|vectors|generator|differs from|not listed' | head -n 1)
   if [ "$rc" = 0 ]; then
@@ -130,7 +133,7 @@ PY
   # testbench's own cycle watchdog ends a hung simulation long before it.
   # A row is killed at its first failing check, so the unit testbenches stop there
   # (STOP_ON_ERROR=1) and the group's later builds and runs are skipped.
-  local began=$SECONDS ran=$test
+  local began=$SECONDS ran=$test cpu=0
   if [ "$start" != - ]; then
     ran="$test $start"
     run_test "$copy" "$copy/run.log" "$test" $start
@@ -149,8 +152,8 @@ PY
   local took=$((SECONDS - began))
 
   case $verdict in
-    killed) echo "mutants: $id ($kind) $file:$line killed by $ran (${took} s): $check" > "$build/$id.result" ;;
-    survived) echo "mutants: $id ($kind) $file:$line SURVIVED $ran (${took} s)" > "$build/$id.result" ;;
+    killed) echo "mutants: $id ($kind) $file:$line killed by $ran (${took} s, $cpu s CPU): $check" > "$build/$id.result" ;;
+    survived) echo "mutants: $id ($kind) $file:$line SURVIVED $ran (${took} s, $cpu s CPU)" > "$build/$id.result" ;;
     timeout) echo "mutants: $id timed out in $ran" > "$build/$id.result" ;;
     build) echo "mutants: $id does not build in $ran" > "$build/$id.result" ;;
     *) echo "mutants: $id gave no verdict in $ran, see $build/$id.log" > "$build/$id.result" ;;
