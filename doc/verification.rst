@@ -1402,9 +1402,12 @@ or because it is a listed survivor.
 
 Mutant runs compile their testbenches with ``OPT_FAST=-O0``, because the C++
 compile took most of a row's time and most rows end within a few thousand
-cycles. Where a test has more than one row, Verilator writes one C++ file a
-module (``--output-groups 0``). Every row after the first of its test then
-compiles only the module it changed and takes the rest from ccache. Both
+cycles. Where a test has more than one row, Verilator splits the C++ into eight
+files (``--output-groups 8``) instead of the two that ``VLT_JOBS`` gives.
+Every row after the first of its test then recompiles only the files that
+hold the module it changed and takes the rest from ccache. One file a module
+(``--output-groups 0``) was tried and took more CPU time, because every file
+parses the same headers. Both
 options reach the builds through ``MUTANT_VLT_FLAGS``, which is empty in
 every other run, so the test groups build as before.
 
@@ -1445,9 +1448,27 @@ m37   ``fsh_hot_lookup`` accepts a request    ``test-hot``, which sees a row
 
 A full ``make mutants`` run on the present sources, with ``MUTANT_JOBS=2``
 and an empty compiler cache, killed all 32 rows at the start part or first
-run that the table names and left the four listed survivors. It took 2,323 s
-of CPU time (user and sys) on a shared, heavily loaded machine. The mutant
-stage of the last six-core CI run before the start column and the mutant
-compile options took 2,814 s. The first row of each test and the survivors'
-whole-test runs build their testbenches from an empty cache. Of the run's
-3,261 C++ compiles, 1,913 came from the cache.
+run that the table names and left the four listed survivors. It took 2,032 s
+of CPU time (user and sys) on a shared, heavily loaded machine, and the rows'
+own figures add up to 2,001 s. The same run with one C++ file a module took
+2,323 s, and the mutant stage of the last six-core CI run, before the start
+column and the mutant compile options, took 2,814 s. The first row of each
+test and the survivors' whole-test runs build their testbenches from an
+empty cache, and of the run's 1,252 C++ compiles, 671 came from the cache.
+
+========  ========  =====================================================
+Tests     CPU (s)   Rows, each with its CPU time in seconds
+========  ========  =====================================================
+cmd       174       m1 99, m2 66, m3 9
+idx       119       m4 54, m5 24, m6 17, m32 13, m35 11
+rob       620       m8 143, m9 261 (survivor), m10 20, m11 79, m12 18,
+                    m33 17, m36 82
+pool      394       m13 76, m14 63, m15 115 (survivor), m16 23, m17 74,
+                    m18 21, m34 22
+spad      52        m19 16, m20 16, m21 20
+ia        305       m22 90, m24 180 (survivor), m31 35
+flat      51        m25 16, m26 17, m27 18
+ow        21        m28 8 (survivor), m29 6, m30 7
+hot       140       m37 140
+top-case  125       m7 125 (``small/stray_after_reset``)
+========  ========  =====================================================

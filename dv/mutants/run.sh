@@ -123,10 +123,10 @@ PY
   fi
 
   # Compile without C++ optimization, because most rows end in their first few thousand
-  # cycles. Split the C++ into one file a module where other rows of the group follow,
-  # so that only the changed module misses the compiler cache.
+  # cycles. Split the C++ into eight files rather than two where other rows of the group
+  # follow, so that a later row recompiles only the files that hold its changed module.
   vlt_flags='-MAKEFLAGS OPT_FAST=-O0'
-  [ "$(awk -F'\t' -v t="$test" '$7 == t' "$table" | wc -l)" -gt 1 ] && vlt_flags="--output-groups 0 $vlt_flags"
+  [ "$(awk -F'\t' -v t="$test" '$7 == t' "$table" | wc -l)" -gt 1 ] && vlt_flags="--output-groups 8 $vlt_flags"
 
   # A wall-clock time-out is no kill, so it is reported as a row that could not run.
   # The limit covers a tb_top build on a loaded two-core machine, because the
