@@ -381,13 +381,8 @@ minutes.
 | `make test-full` | `make test` with the sized tests at their full size (`TEST_SIZE=full`). Outside CI. |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Every tb_top build is instrumented (`COV_TOP_BUILDS`), and the top level on the macro models runs plain. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
-<<<<<<< HEAD
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, the release order at F = 2, and the cache lookup at 4 sets of 2 ways), and a bounded check of the cache's fill engine. With one release-order task at a time and no compiler cache it took 1,595 s of CPU time, of which the release-order proof took 1,040 s (`make formal FML_ROB_JOBS=1`). The formal section of the test plan gives the harnesses, sizes, tasks and times. |
-| `make mutants` | The 36 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables and 3 from the lines of the hot-row cache), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
-=======
-| `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, the release order at F = 2, and the cache lookup at 4 sets of 2 ways), and a bounded check of the cache's fill engine. The formal section of the test plan gives the harnesses, sizes and tasks. |
 | `make mutants` | The 36 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables and 3 from the lines of the hot-row cache), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. Where the table names a start part (a build or seed of the test, given as make variables), that part runs first, and the whole test runs when it passes. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
->>>>>>> ci-mut
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build at full size, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
 | `make measure-gather-seeds` | The BF16 case of `make measure-gather` on the same memory contents at the testbench seeds in `GATHER_SEEDS` (1 to 32 unless set), with the figures and the job time between the stamps of each run and their mean, least and greatest values. It has no target. Outside CI. |
