@@ -77,6 +77,21 @@ relocate() {
 run_test() {
   local copy=$1 log=$2
   shift 2
+  run_make "$copy" "$log" "$@"
+
+  # Run once more when Verilator's inner make lost its children, which has been seen
+  # on a loaded machine and says nothing about the row
+  if [ "$verdict" = broken ] && grep -q 'wait: No child processes' "$log"; then
+    echo "mutants: make lost its child processes in $log, running it once more"
+    mv "$log" "$log.lost"
+    run_make "$copy" "$log" "$@"
+    cat "$log.lost" "$log" > "$log.both" && mv "$log.both" "$log"
+  fi
+}
+
+run_make() {
+  local copy=$1 log=$2
+  shift 2
   /usr/bin/time -f '%U %S' -o "$log.time" timeout "${MUTANT_TIMEOUT:-3600}" make -C "$copy" \
     --no-print-directory "$@" BUILD=build PYTHON="${PYTHON:-python3}" STOP_ON_ERROR=1 \
     MUTANT_VLT_FLAGS="$vlt_flags" TOP_OPT= > "$log" 2>&1
