@@ -346,20 +346,6 @@ closure still lacks.
 
    * - Item
      - Reason
-   * - The top is not timed with the cache
-     - ``fsh_hot`` and every unit it changed meet setup alone
-       (``make synth-<unit>``). The timing step of
-       ``make synth-fsh_top SYN_RELINK=1`` on current netlists was stopped by
-       the out-of-memory killer at 11,411 MB while layout runs shared the
-       machine, and it was not run again. So the slack of the paths between
-       units through the cache is not known, among them the release path
-       below.
-   * - Cache read path decodes in the release cycle
-     - The eight SECDED decoders of each data-store bank sit between the
-       bank's read data and the reorder buffer's release register, in the
-       same cycle as the rotation, where a port's line store has no decoder.
-       Its slack is not known until the top is timed with the cache, and
-       ``syn/sta.tcl`` then reports it in ``sta_hot_read.txt``.
    * - The cache's data banks drive their macro pins without falling-edge
        copies
      - The reorder buffer's read select settles too late for half a period,

@@ -121,7 +121,7 @@ top is linked from the unit netlists.
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` | release 1.0 |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` | release 1.0 |
 | `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0 |
-| `fsh_top` (linked) | 2,350,370 | 238 | 214,715 | 507.8 | `make synth-fsh_top SYN_RELINK=1` | release 1.0, without the cache |
+| `fsh_top` (linked) | 2,479,800 | 344 | 229,528 | 513.5 | `make synth-fsh_top SYN_RELINK=1` | current, linked from the unit netlists above |
 
 The rows on current sources were synthesized and timed one or two at a
 time on the sources with the cache, the issuer and the reorder buffer with
@@ -129,23 +129,22 @@ the 512-entry row table, which adds 20,372 cells and 8 macros to the
 reorder buffer. The rows of the pooling unit, the interaction array, the
 flatten unit and the output writer give their runs on release 1.0.
 
-The top has not been timed with the cache. Its link from current netlists
-(the units above, and the netlists of the pooling unit, the interaction
-array, the flatten unit and the output writer made in the same pass without
-timing them alone) passed in 107 s at 7,803 MB by its flow log, but the
-timing step of
-`make synth-fsh_top SYN_RELINK=1` was stopped by the out-of-memory killer
-after 19 minutes at 11,411 MB resident, while layout runs shared the
-machine. The top row above is therefore the link of release 1.0, whose
-worst path was the index unit's own, in the list reader's count of index
-beats still to be read (`pend_left_q`). Its only paths between two units
-among the 2,000 worst endpoints ran from the interaction array's read-chunk
-register to the falling-edge copies in the scratchpad's RAM wrappers, the
-worst with +710.0 ps. That link took 75 s and 7,290 MB by its flow log, and
-the whole run 19 minutes with up to 11,277 MB resident in the timing step.
-When `DESIGN_NAME` is `fsh_top`, `syn/sta.tcl` also writes the worst path
-from the cache's data-store macros into the reorder buffer's release
-register (`sta_hot_read.txt`), which no run has produced yet.
+The top was linked with the cache from the current unit netlists (the
+units above, and netlists of the pooling unit, the interaction array, the
+flatten unit and the output writer made from current sources in the same
+pass without timing them alone). Its timing step ran for 96 minutes with up
+to 11.5 GB resident on a loaded machine. The worst path of the top lies in
+the cache, from the fill engine's set register (`row_set`) into the
+falling-edge write-word copy of a tag-store RAM wrapper, which has half a
+period. Among the 2,000 worst endpoints, the paths between two units run
+from the command processor's injection register into the falling-edge
+write-data copies of the cache's tag and side RAM wrappers (+727.6 ps at
+worst) and from the interaction array's read-chunk register into the
+falling-edge copies of the scratchpad's RAM wrappers (+710.1 ps at worst).
+The cache read path, from the data-store macros through the SECDED decoders
+and the reorder buffer's rotation into its release register, has +1210.7 ps
+(`sta_hot_read.txt`, 96 banks to 1,724 release flops). The link of release
+1.0, without the cache, gave 2,350,370 cells, 238 macros and +507.8 ps.
 
 The cache's worst path runs from the injection register input into the
 falling-edge write-data copy of a tag-store RAM wrapper, which has half a
