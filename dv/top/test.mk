@@ -38,9 +38,15 @@ TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON)
 # run about 1.4 times as long.
 TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
+# Keep the testbench's constant loops rolled, because its tasks are inlined at every call and
+# the unrolled copies swell the C++. The control file leaves the files in dv/ out of line and
+# branch coverage, which the report counts in rtl/ only. Their cover points and covergroups
+# are still counted.
+TOP_VLT ?= $(TOP_DIR)/top.vlt --unroll-count 4
+
 # Build tb_top: $(1) build folder, $(2) build name, $(3) extra defines
 define top_verilate
-$(VERILATOR) $(VLT_FLAGS) $(TOP_OPT) --timescale 1ns/1ps --top-module tb_top $(TOP_PARAMS_$(2)) $(TOP_DEFINES) $(3) \
+$(VERILATOR) $(VLT_FLAGS) $(TOP_OPT) $(TOP_VLT) --timescale 1ns/1ps --top-module tb_top $(TOP_PARAMS_$(2)) $(TOP_DEFINES) $(3) \
   -Mdir $(1)/obj -o tb_top -f $(TOP_FILELIST) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) \
   > $(1)/build.log 2>&1; echo $$? > $(1)/build.rc
 endef
@@ -49,7 +55,7 @@ endef
 # Groups started in parallel by make test wait on the build's lock, and the one that gets
 # it second finds the build current and skips it. A failed build is tried again.
 TOP_BUILD_JOBS ?= 3
-TOP_BUILD_DEPS  = $(TOP_RTL) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) $(TOP_DIR)/test.mk
+TOP_BUILD_DEPS  = $(TOP_RTL) $(TOP_AXI_CHK) $(TOP_UNIT_CHK) $(TOP_TB) $(TOP_DIR)/test.mk $(TOP_DIR)/top.vlt
 TOP_SHARED      := $(addprefix top-build/,$(TOP_BUILDS))
 
 .PHONY: top-builds $(TOP_SHARED)
@@ -59,7 +65,7 @@ top-builds:
 $(TOP_SHARED): top-build/%:
 	@mkdir -p $(TOP_BUILD)/$*
 	@exec 9> $(TOP_BUILD)/$*.lock; flock 9; \
-	dir=$(TOP_BUILD)/$*; flags='$(VLT_FLAGS) $(TOP_OPT) $(TOP_PARAMS_$*) $(TOP_DEFINES)'; \
+	dir=$(TOP_BUILD)/$*; flags='$(VLT_FLAGS) $(TOP_OPT) $(TOP_VLT) $(TOP_PARAMS_$*) $(TOP_DEFINES)'; \
 	if [ "$$(cat $$dir/build.rc 2>/dev/null)" = 0 ] && [ "$$(cat $$dir/build.flags 2>/dev/null)" = "$$flags" ] && \
 	   [ -z "$$(find $(TOP_BUILD_DEPS) -newer $$dir/build.rc)" ]; then \
 	  echo "top: tb_top of the $* build is current"; \
