@@ -1470,6 +1470,52 @@ from the generator's start and from the load of the machine.
 At full size (``TEST_SIZE=full``), ``make test-top-directed`` passed all 91
 runs in 288 s of CPU time, on builds made by ``make test-top``.
 
+Every ``tb_top`` build, the one on the macro models included, also gets the
+two build options of the unit tests (``TOP_VLT`` in ``dv/top/test.mk``):
+
+* ``--unroll-count 4``, so that the constant loops of the testbench's
+  inlined tasks stay rolled
+* the control file ``dv/top/top.vlt``, which leaves the files in ``dv/`` out
+  of line and branch coverage
+
+Verilator 5.052 keeps the cover points and covergroup bins of a file whose
+coverage is turned off by a control file, and only drops their source line
+list, so ``tb_top`` and the bound checkers still count all of their cover
+points. The C++ stays at ``-O1``. The generated C++ shrank from 55.1 to
+46.9 MB on the instrumented default build, from 36.5 to 28.9 MB on the small
+build, from 36.6 to 29.3 MB on the mid build and from 67.9 to 48.1 MB on the
+plain build on the macro models. Verilator itself took 57 s of CPU time for
+the three instrumented builds instead of 68 s.
+
+The figures below are the user and system CPU time of one ``make COVERAGE=1
+VLT_JOBS=2 TOP_BUILD_JOBS=1 test-<group>`` each, in the order of the table
+on an empty build folder, without ccache, before and after the change, on a
+shared machine with a load of about 11 on six cores. The measurement groups
+run on the builds that ``test-top`` made.
+
+======================  ==========  =========
+Group                   Before (s)  After (s)
+======================  ==========  =========
+``test-top``            678         609
+``test-top-directed``   196         185
+``test-measure``        30          29
+``test-measure-hot``    11          11
+``test-top-macros``     253         214
+total                   1,169       1,048
+======================  ==========  =========
+
+The change saves about 70 s of CPU time in ``test-top`` and 40 s in
+``test-top-macros``, while the other groups only run on the shared builds.
+Every run passed in both, the runs of ``test-top`` printed the same logs
+apart from their paths and times, and the measurements gave the same
+figures (0.984 into the pooling unit and 0.986 at the read ports for BF16
+gather, 1280.7 cycles per sample for the overlap, 0.978 for gather with
+hits). For ``test-top``, ``test-top-directed``,
+``test-measure`` and ``test-measure-hot``, the coverage files of each
+group alone, merged and folded as ``make coverage-report`` folds them, hit
+the same RTL lines, branches and cover points before and after the change.
+``test-top-macros`` runs without coverage.
+
 Build options of the unit tests
 -------------------------------
 

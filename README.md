@@ -354,7 +354,11 @@ the hot-row cache, the command processor, the reorder buffer, the pooling
 unit and the RAM macros are compiled at `-O0` or `-O1` instead of `-O2`,
 with their loops left rolled (`--unroll-count 4`) and their own files left
 out of line coverage, because their runs take seconds and their builds took
-minutes (Verification, section Build options of the unit tests). A mutant
+minutes (Verification, section Build options of the unit tests). The
+top-level testbench `tb_top` is compiled at `-O1`, also with its loops left
+rolled and the files in `dv/` left out of line coverage, and its cover
+points are still counted (Verification, section CPU time of the top-level
+groups). A mutant
 run stops at its first failing check (`STOP_ON_ERROR=1`), so the rest of its
 test group is skipped.
 
