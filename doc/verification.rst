@@ -1473,8 +1473,8 @@ runs in 288 s of CPU time, on builds made by ``make test-top``.
 Every ``tb_top`` build, the one on the macro models included, also gets the
 two build options of the unit tests (``TOP_VLT`` in ``dv/top/test.mk``):
 
-* ``--unroll-count 4``, so that the constant loops of the testbench's
-  inlined tasks stay rolled
+* ``--unroll-count 4``, so that constant loops stay rolled in the C++, in
+  the RTL as well as in the testbench
 * the control file ``dv/top/top.vlt``, which leaves the files in ``dv/`` out
   of line and branch coverage
 

@@ -38,10 +38,9 @@ TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON)
 # run about 1.4 times as long.
 TOP_OPT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
-# Keep the testbench's constant loops rolled, because its tasks are inlined at every call and
-# the unrolled copies swell the C++. The control file leaves the files in dv/ out of line and
-# branch coverage, which the report counts in rtl/ only. Their cover points and covergroups
-# are still counted.
+# Leave constant loops rolled, in the RTL as in the testbench, to keep the C++ smaller. The
+# control file leaves the files in dv/ out of line and branch coverage, which the report counts
+# in rtl/ only. Their cover points and covergroups are still counted.
 TOP_VLT ?= $(TOP_DIR)/top.vlt --unroll-count 4
 
 # Build tb_top: $(1) build folder, $(2) build name, $(3) extra defines
