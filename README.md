@@ -247,9 +247,9 @@ gives its layout before the cache.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 | earlier, proved unchanged |
 | `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 | earlier, proved unchanged |
-| `idx_bag` | `fsh_idx_bag` | none | 2,827 | 0 | 376.4 | 871.7 | 56.9 | 1216.2 | 37.7 | 0 | 0 | 14 | before the cache |
+| `idx_bag` | `fsh_idx_bag` | none | 2,711 | 0 | 365.6 | 824.3 | 50.7 | 1197.6 | 40.0 | 0 | 0 | 48 | current |
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
-| `issue` | `fsh_issue` | default build | 8,688 | 0 | 1223.6 | 1215.2 | 38.8 | 1623.1 | 40.1 | 0 | 0 | 25 | before the cache and the 512-entry row table |
+| `issue` | `fsh_issue` | default build | 9,840 | 0 | 1384.6 | 1266.1 | 42.8 | 1648.7 | 40.4 | 0 | 0 | 83 | current |
 | `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | earlier, with the cache, proved unchanged |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,866 | 6 | 3583.9 | 348.1 | 53.2 | 715.9 | 16.5 | 0 | 0 | 31 | before the cache and the 512-entry row table |
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
@@ -266,8 +266,8 @@ gives its layout before the cache.
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,252 | 0 | 1224.3 | 1165.7 | 50.6 | 1587.7 | 29.9 | 0 | 0 | 58 | earlier, with the cache, proved unchanged |
 | `hot_fill` | `fsh_hot_fill` | none | 15,308 | 4 | 3296.8 | 668.5 | 47.6 | 718.6 | 27.4 | 0 | 0 | 121 | earlier, with the cache, proved unchanged |
 
-The `fp32_add`, `idx_bag` and `issue` runs give the same figures with the
-hold margin as without it, because their hold slack exceeds the margin
+The `fp32_add` run gives the same figures with the
+hold margin as without it, because its hold slack exceeds the margin
 before any repair. In the runs with `fsh_ram_1r1w` macros the worst
 slow-corner setup path now runs from the wrapper's write-valid flop into
 the enables of the falling-edge write copies, in half a period (723.3 ps of
