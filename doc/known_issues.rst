@@ -120,9 +120,13 @@ Timing and sign-off
        and the tables are reduced. F up to 6 is checked for the release
        order only by simulation.
    * - The release-order proof is the longest formal job
-     - Its 24 induction tasks took 2,577 s of wall time in the two-core CI
+     - Its 24 induction tasks took 2,149 s of wall time in the two-core CI
        run (``make formal``, one task at a time), longer than the other
-       proofs together.
+       proofs together, and the chain that holds it ends last, at 2,869 s
+       of the 3,600 s allowed. Other solvers, smtbmc options and a further
+       simplified model gave no saving beyond the spread between runs, so
+       the proof is unchanged, and a slower two-core machine has about 12
+       minutes of margin.
    * - Each formal property is written twice
      - The bookkeeping of every formal checker is kept once, and each
        property stands in it as an immediate assertion for SymbiYosys and as
@@ -246,14 +250,17 @@ Tests
        are not cross-checked. FP8 tables of finite codes and the model's
        seven-format jobs are.
 
-   * - CI does not fit in an hour on two cores
-     - A clean ``.ci/run`` pinned to two cores was stopped after 83 minutes
-       with its mutant stage at 27 of 36 rows, and its formal stage failed
-       on the time limit of the fill engine's bounded check, since lowered
-       from 22 to 18 cycles. The release-order proof (3,882 s there), the
-       test stage (5,076 s) and the mutant runs, which rebuild a unit
-       testbench for every row, are the largest parts. A run past 120
-       minutes on a two-core machine would fail.
+   * - The ci share of the directed cases leaves out 24 small-build runs
+     - The runs left out were picked from the coverage files of one
+       full-size run, as runs that add no coverage point. Nothing in CI
+       checks that this still holds when cases or RTL change, and equal
+       coverage does not give equal checking: the 24 cases are not scored
+       bit-exact on the small build in CI. ``make test-full`` and
+       ``make regress`` run them.
+   * - The CI stage table counts no solver that sby stops at its time limit
+     - sby kills a solver at its limit without waiting for it, so the CPU
+       time of a timed-out proof is not in the formal stage's figure. A
+       stage that passes is counted in full.
 
 Mutants
 =======
@@ -283,6 +290,18 @@ Four rows of ``dv/mutants/table.tsv`` survive their test and are listed in
    * - m15
      - waived
      - Lanes outside a piece never reach an output.
+
+A row's test starts at the build or seed that the table's start column
+names, through make variables of its test group (``CMD_SEEDS``,
+``POOL_SEEDS``, ``SPAD_SEEDS``, ``IA_BUILDS``, ``OW_SEEDS``). If a group
+renames such a variable, make ignores it and the row runs its whole group,
+which is slower but still decides the row. A crash of the simulator that
+makes a test group print its failing line counts as a kill. In one loaded
+six-core CI run, the make of two rows stopped with ``wait: No child
+processes`` right after its first build and the old script counted both as
+kills. The cause was not found. A row now needs a failing check of a run to
+be killed, and ``dv/mutants/run.sh`` runs a row's test once more when its
+make lost its child processes, so a second loss fails the stage.
 
 Performance and design weaknesses
 =================================
@@ -367,15 +386,13 @@ closure still lacks.
        flags. The runs marked current in the README import the package
        files, which changed with the cache, and no proof covers them. No run
        that holds cache logic allows ``make gate-top`` (see the README).
-   * - The 512-entry row table is not measured over a regression
-     - ``make regress REGRESS_SEEDS=401-408`` ran with 256 entries. With 512
-       entries only the CI share (``test-top``, every directed case and the
-       measurements) has run. The bag queue stays at 256 tokens, so with
-       one-row bags it, not the row table, limits how far the index fetch
-       runs ahead.
+   * - One-row bags are limited by the bag queue, not the row table
+     - The bag queue stays at 256 tokens, so with one-row bags it, not the
+       512-entry row table, limits how far the index fetch runs ahead.
    * - The bit-exact share with pin jobs rests on eight seeds
      - ``make regress REGRESS_SEEDS=401-408`` gave 832 of 832 jobs bit-exact
-       on the sources with the cache. Seven of the eight seeds drew pin and
+       on the sources with the cache, with the row table at 256 and at 512
+       entries. Seven of the eight seeds drew pin and
        unpin jobs, 32 on each build. The mid build's only directed cache
        case is ``hot_ue_wide``, so its pin and unpin jobs come mostly from
        random cases. Random seeds that check ``STOP``, fill the completion
