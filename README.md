@@ -46,17 +46,17 @@ the pinned hot-row cache, which were built after it as the first two of the
 later features. The cache meets its gather target after the row table was
 enlarged from 256 to 512 entries (see Measured results), and the four
 targets of release 1.0 were measured again on the sources with it. It meets
-setup at 400 MHz after synthesis. Its closure is not complete: the top has
-not been linked and timed with it, of its four parts only the lookup stage
-and the fill engine are laid out, the layouts of the units it changed are not all redone, the
-fill engine's part of its proofs is bounded, and its mutant rows are few.
+setup at 400 MHz after synthesis, and so does the top linked with it from
+current unit netlists. Its closure is not complete: of its four parts only
+the lookup stage and the fill engine are laid out, the layouts of the units
+it changed are not all redone, the fill engine's part of its proofs is
+bounded, and its mutant rows are few.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
 The block passes lint, the tests, coverage, the formal proofs and the
 mutants. Every unit meets setup at 400 MHz after synthesis, with buffer
-trees but before placement, and the top linked from the units of release
-1.0 did too. Every layout run in the Layout table passes at both corners,
+trees but before placement, and the top linked from them does too. Every layout run in the Layout table passes at both corners,
 the larger units at reduced sizes or as their submodules, and the table
 marks the runs whose sources have changed since.
 
