@@ -22,6 +22,9 @@ PNR_RUNS ?= fp32_add rob_bagq idx_bag fp32_mul issue idx_row rob_win idx_off \
 # are laid out one by one with the parameters their parent gives them.
 PNR_DESIGN_ow        = fsh_ow
 PNR_PARAMS_ow        =
+# The command processor's ports need more die edge than its cells at the
+# default utilization, and its detailed routing ran past 11 GB there
+PNR_UTIL_cmd         = 25
 PNR_DESIGN_cmd       = fsh_cmd
 PNR_PARAMS_cmd       = NUM_RD_PORTS 2 IDS_PER_PORT 64 ARRAY_N 16 D_MAX 256 F_MAX 64
 PNR_DESIGN_issue     = fsh_issue
@@ -79,12 +82,18 @@ PNR_DESIGN_hot_lookup = fsh_hot_lookup
 PNR_PARAMS_hot_lookup =
 PNR_DESIGN_hot_tags  = fsh_hot_tags
 PNR_PARAMS_hot_tags  =
+# The tag store's 20 macros left thousands of routing violations at their
+# pins with the default halo and die
+PNR_HALO_hot_tags    = 6 6
+PNR_UTIL_hot_tags    = 30
 PNR_DESIGN_hot_data  = fsh_hot_data
 PNR_PARAMS_hot_data  =
 # A repair buffer between two of the data store's 72 macros finds no site
 # with the default halo, so the channels are widened as in the read port
 PNR_HALO_hot_data    = 6 6
 PNR_BLOCKAGE_hot_data = 1
+# With those halos the 72 macros no longer fit the default die
+PNR_UTIL_hot_data    = 25
 PNR_DESIGN_hot_fill  = fsh_hot_fill
 PNR_PARAMS_hot_fill  =
 

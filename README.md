@@ -214,7 +214,7 @@ violation.
 
 #### Results
 
-Each row was measured with `make pnr-run-<run>` on a shared 8-core machine,
+Each row was measured with `make pnr-run-<run>` on a shared machine of six or eight cores,
 with two to six threads and up to six runs at a time. Cells and area are
 counted in the final layout without fillers and tap cells, and the area
 includes the macros. Slack is the worst over all path groups, including the
@@ -228,20 +228,24 @@ laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
 before the cache, before the 512-entry row table or before the poison flags
 were laid out on sources that the pinned hot-row cache, the enlarged row
 table or the scratchpad's poison flags for a cache double error have since
-changed, and their figures are out of date. For `idx_bag` and `ow` the
-change is in the package types of their ports (`jinfo_t` and `job_t`),
-which `make layout-equiv` reports as ports it cannot match. The runs marked current whose
+changed, and their figures are out of date. The runs marked current whose
 own files are unchanged still import the package files, which changed with
 the cache, and no proof covers them yet.
 
 The cache is laid out as its four parts. The data store's first run
 (`hot_data`) stopped in global routing, because the timing repair placed a
-buffer between two of its 72 macros where no site was free, and its
-second run with 6 µm halos and a 1 µm blockage (`PNR_HALO_hot_data` and
-`PNR_BLOCKAGE_hot_data` in `syn/pnr.mk`) has not been made. The command
-processor's new run (`cmd`) was stopped by the out-of-memory killer in
-detailed routing at 11.8 GB while other runs shared the machine, so its row
-gives its layout before the cache.
+buffer between two of its 72 macros where no site was free. Its second run,
+with 6 µm halos and a 1 µm blockage (`PNR_HALO_hot_data` and
+`PNR_BLOCKAGE_hot_data` in `syn/pnr.mk`), stopped in macro placement
+because the macros with their halos no longer fitted the die, and its third
+run at 25% utilization has not finished. The tag store's first run was
+stopped in detailed routing with thousands of violations at its macro pins
+after over an hour, and its second run, with 6 µm halos at 30% utilization,
+was stopped early in detailed routing to free memory for the two-core CI
+run. The command processor's first run was stopped by the out-of-memory
+killer in detailed routing at 11.8 GB while other runs shared the machine,
+and its second run at 25% utilization has not finished, so its row gives
+its layout before the cache.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -256,7 +260,7 @@ gives its layout before the cache.
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged |
-| `ow` | `fsh_ow` | default build | 33,133 | 0 | 4739.5 | 825.7 | 44.0 | 1445.5 | 27.0 | 0 | 0 | 88 | before the cache |
+| `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | current |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
 | `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
@@ -370,7 +374,7 @@ minutes), with 5,464 s of CPU time in the stages: test 2,446 s, mutants
 1,385 s, formal 1,334 s, mutants-equiv 157 s, elab 78 s, lint 59 s and
 coverage 5 s. The test chain ended at 2,295 s and the mutant stage at
 2,527 s. The chain of lint, elab, formal and mutants-equiv ended last, and
-in it the release-order proof took 2,149 s. @SIXCORE@ Before the cuts in
+in it the release-order proof took 2,149 s. A clean run of the same sources on all six cores of the machine, while layout runs shared them, passed in 1,581 s (26 minutes) with 5,408 s of CPU time in the stages. Before the cuts in
 the build options, the directed cases' ci share and the mutant start parts,
 a two-core run of the sources with the cache was stopped after 83 minutes,
 and a six-core run took 9,417 s of CPU time in the stages.
