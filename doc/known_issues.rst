@@ -373,19 +373,22 @@ closure still lacks.
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
-     - Only ``hot_lookup``, ``hot_fill`` and ``idx_row`` have layouts on the
-       sources with the cache. The data store's first run stopped in global routing,
-       because the timing repair placed a buffer between two of its 72
-       macros where no site was free, and the second run with wider channels
-       has not been made. The tag store's run reached detailed routing but
-       was stopped after its first pass had covered 30% of the die in over
-       an hour, to free memory for other jobs. The command processor's run
-       was stopped by the out-of-memory killer in detailed routing at
-       11.8 GB. The runs ``issue``, ``rob_win``, ``rob_rport`` and ``spad``
-       predate the cache, the 512-entry row table or the scratchpad's poison
-       flags. The runs marked current in the README import the package
-       files, which changed with the cache, and no proof covers them. No run
-       that holds cache logic allows ``make gate-top`` (see the README).
+     - ``hot_lookup``, ``hot_fill``, ``idx_row``, ``idx_bag``, ``issue`` and
+       ``ow`` have layouts on the sources with the cache. The data store's
+       first run failed detailed placement of a repair buffer between two of
+       its 72 macros, its second run with wider halos failed macro placement
+       because the macros no longer fitted the die, and its third run at 25%
+       utilization has not finished. The tag store's first run was stopped
+       in detailed routing after over an hour with thousands of violations
+       at its macro pins, and its second run with wider halos was stopped
+       early in detailed routing to free memory. The command processor's
+       first run was stopped by the out-of-memory killer in detailed routing
+       at 11.8 GB, and its second run at 25% utilization has not finished.
+       The runs ``rob_win``, ``rob_rport`` and ``spad`` predate the 512-entry
+       row table or the scratchpad's poison flags. The runs marked current in
+       the README whose own files are unchanged import the package files,
+       which changed with the cache, and no proof covers them. No run that
+       holds cache logic allows ``make gate-top`` (see the README).
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the
        512-entry row table, limits how far the index fetch runs ahead.
