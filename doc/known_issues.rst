@@ -43,14 +43,13 @@ Timing and sign-off
        of a single-port wrapper, which sets the worst path of ``fsh_spad`` after synthesis
        (297.2 ps of slack at the slow corner, ``make synth-fsh_spad``).
    * - Hold slack at the fast corner is thin where RAM macros sit
-     - With the 20 ps repair margin, ``idx_row`` ends at 16.0 ps,
-       ``rob_win`` at 16.5 ps, ``rob_bagq`` at 18.5 ps, ``idx_list`` at
-       21.3 ps, ``idx_off`` at 22.3 ps, ``idx_walk`` at 25.0 ps, ``flat``
-       and ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of fast-corner
-       hold, because the detailed route takes back a few picoseconds. The
-       margin is not kept in ``idx_row`` and ``rob_win``. In the runs before
-       the FP8 tables the worst hold endpoints were inputs of the RAM
-       macros. Those of the ``idx_row`` and ``rob_win`` runs with FP8 tables
+     - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
+       ``idx_list`` at 21.3 ps, ``idx_off`` at 22.3 ps, ``idx_walk`` at
+       25.0 ps, ``rob_win`` at 34.8 ps, ``idx_row`` at 35.5 ps, ``flat`` and
+       ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of fast-corner hold,
+       because the detailed route takes back a few picoseconds. The margin is
+       not kept in ``rob_bagq``. In the runs before the FP8 tables the worst
+       hold endpoints were inputs of the RAM macros. Those of the later runs
        were not read. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
@@ -373,8 +372,8 @@ closure still lacks.
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
-     - ``hot_lookup``, ``hot_fill``, ``idx_row``, ``idx_bag``, ``issue`` and
-       ``ow`` have layouts on the sources with the cache. The data store's
+     - ``hot_lookup``, ``hot_fill``, ``idx_row``, ``idx_bag``, ``issue``,
+       ``rob_win`` and ``ow`` have layouts on the sources with the cache. The data store's
        first run failed detailed placement of a repair buffer between two of
        its 72 macros, its second run with wider halos failed macro placement
        because the macros no longer fitted the die, and its third run at 25%
@@ -384,8 +383,8 @@ closure still lacks.
        early in detailed routing to free memory. The command processor's
        first run was stopped by the out-of-memory killer in detailed routing
        at 11.8 GB, and its second run at 25% utilization has not finished.
-       The runs ``rob_win``, ``rob_rport`` and ``spad`` predate the 512-entry
-       row table or the scratchpad's poison flags. The runs marked current in
+       The runs ``rob_rport`` and ``spad`` predate the 512-entry row table or
+       the scratchpad's poison flags. The runs marked current in
        the README whose own files are unchanged import the package files,
        which changed with the cache, and no proof covers them. No run that
        holds cache logic allows ``make gate-top`` (see the README).

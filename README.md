@@ -255,7 +255,7 @@ its layout before the cache.
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
 | `issue` | `fsh_issue` | default build | 9,840 | 0 | 1384.6 | 1266.1 | 42.8 | 1648.7 | 40.4 | 0 | 0 | 83 | current |
 | `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | earlier, with the cache, proved unchanged |
-| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 13,866 | 6 | 3583.9 | 348.1 | 53.2 | 715.9 | 16.5 | 0 | 0 | 31 | before the cache and the 512-entry row table |
+| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 34.8 | 0 | 0 | 74 | current |
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
 | `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
