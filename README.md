@@ -377,7 +377,10 @@ coverage 5 s. The test chain ended at 2,295 s and the mutant stage at
 in it the release-order proof took 2,149 s. A clean run of the same sources on all six cores of the machine, while layout runs shared them, passed in 1,581 s (26 minutes) with 5,408 s of CPU time in the stages. Before the cuts in
 the build options, the directed cases' ci share and the mutant start parts,
 a two-core run of the sources with the cache was stopped after 83 minutes,
-and a six-core run took 9,417 s of CPU time in the stages.
+and a six-core run took 9,417 s of CPU time in the stages. On the same
+sources as the two-core run, `make test-full` passed all 20 test groups at
+full size, with all 91 directed runs, in 2,602 s of CPU time without
+coverage.
 
 | Target | What it does |
 |---|---|
