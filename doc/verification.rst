@@ -1605,7 +1605,9 @@ or because it is a listed survivor.
 
 Mutant runs compile their testbenches with ``OPT_FAST=-O0``, because the C++
 compile took most of a row's time and most rows end within a few thousand
-cycles. Where a test has more than one row, Verilator splits the C++ into eight
+cycles. The reorder buffer and pooling tests give ``OPT_FAST=-O1`` in their
+own flags, which come after ``MUTANT_VLT_FLAGS`` on the Verilator command
+line, so their rows compile at ``-O1``. Where a test has more than one row, Verilator splits the C++ into eight
 files (``--output-groups 8``) instead of the two that ``VLT_JOBS`` gives.
 Every row after the first of its test then recompiles only the files that
 hold the module it changed and takes the rest from ccache. One file a module

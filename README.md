@@ -364,7 +364,8 @@ points are still counted (Verification, section CPU time of the top-level
 groups). A mutant
 run stops at its first failing check (`STOP_ON_ERROR=1`), so the rest of its
 test group is skipped, and it compiles its testbenches without C++
-optimization.
+optimization, except the reorder buffer and pooling tests, whose own `-O1`
+comes later on the Verilator command line and wins.
 
 CI fits in an hour on two cores. A clean run of `.ci/run` with an empty
 HOME, pinned to two cores with `taskset` (so `nproc` gives 2 and the script
