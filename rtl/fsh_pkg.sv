@@ -207,6 +207,7 @@ package fsh_pkg;
     logic                dense_first;
     logic                dense_bf16;
     logic                hot_lookup;
+    logic                backward;
     logic                table_half;
     logic [ADDR_W-1:0]   dense_addr;
     logic [ADDR_W-1:0]   out_addr;
@@ -405,9 +406,11 @@ package fsh_pkg;
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int PAGE_BEAT_W = $clog2(PAGE_BEATS);
 
-  // ID-table write for an accepted read address
+  // ID-table write for an accepted read address. A direct read carries its
+  // landing tag in entry and the landing beat of its first beat in beat.
   typedef struct packed {
     logic                   ctl;
+    logic                   direct;
     logic [RD_ID_W-1:0]     id;
     logic [ROB_ENTRY_W-1:0] entry;
     logic [ROB_BEAT_W-1:0]  beat;
@@ -444,6 +447,7 @@ package fsh_pkg;
   localparam logic [KIND_W-1:0] KIND_PIN = 8'd1;
   localparam logic [KIND_W-1:0] KIND_UNPIN = 8'd2;
   localparam logic [KIND_W-1:0] KIND_UNPIN_ALL = 8'd3;
+  localparam logic [KIND_W-1:0] KIND_BACKWARD = 8'd4;
 
   typedef enum logic [1:0] {
     HOT_JOB_PIN       = 2'd0,
@@ -512,10 +516,11 @@ package fsh_pkg;
     HOT_CNT_BEATS       = 3'd3,
     HOT_CNT_CORRECTED   = 3'd4,
     HOT_CNT_UNCORRECTED = 3'd5,
-    HOT_CNT_PARITY      = 3'd6
+    HOT_CNT_PARITY      = 3'd6,
+    HOT_CNT_UPDATED     = 3'd7
   } hot_cnt_e;
 
-  localparam int HOT_COUNTERS = 7;
+  localparam int HOT_COUNTERS = 8;
 
   // Set of a row address: bits 47:4 folded by XOR, slice by slice from bit 4
   function automatic logic [HOT_TAG_ADDR_W-1:0] hot_set_fold(logic [HOT_TAG_ADDR_W-1:0] addr,
@@ -524,6 +529,103 @@ package fsh_pkg;
     for (int bit_index = 0; bit_index < HOT_TAG_ADDR_W; bit_index++) begin
       hot_set_fold[bit_index%set_w] ^= addr[bit_index];
     end
+  endfunction
+
+  // Backward scatter-add
+  localparam int DEFAULT_GRAD_WORDS = 128;
+  localparam int DEFAULT_GRAD_SETS = 64;
+  localparam int DEFAULT_GRAD_WAYS = 4;
+  localparam int GRAD_WORDS_MAX = 128;
+  localparam int GRAD_WORD_W = $clog2(GRAD_WORDS_MAX);
+  localparam int GRAD_LANES = 64;
+  localparam int GRAD_WORD_BITS = GRAD_LANES * 32;
+  localparam int GRAD_CODEWORDS = GRAD_WORD_BITS / 64;
+  localparam int GRAD_TAG_ADDR_W = ADDR_W - 6;
+  localparam int GRAD_ROW_BEATS_MAX = 16;
+  localparam int GRAD_COUNTER_W = 32;
+
+  // Landing tag of a direct read: bit 8 set for a destination row, clear for a dY vector
+  localparam int GRAD_TAG_W = ROB_ENTRY_W;
+  localparam int GRAD_TAG_ROW = GRAD_TAG_W - 1;
+
+  // Counters, in register order
+  typedef enum logic [2:0] {
+    GRAD_CNT_CONTRIB     = 3'd0,
+    GRAD_CNT_MERGED      = 3'd1,
+    GRAD_CNT_ROWS        = 3'd2,
+    GRAD_CNT_GROUPS      = 3'd3,
+    GRAD_CNT_CORRECTED   = 3'd4,
+    GRAD_CNT_UNCORRECTED = 3'd5,
+    GRAD_CNT_STALLS      = 3'd6,
+    GRAD_CNT_HOLDS       = 3'd7
+  } grad_cnt_e;
+
+  localparam int GRAD_COUNTERS = 8;
+
+  // Direct read, gradient unit to issuer
+  typedef struct packed {
+    logic [RD_PORT_W-1:0]   port;
+    logic [ADDR_W-1:0]      addr;
+    logic [ROW_BEATS_W-1:0] beats;
+    logic [GRAD_TAG_W-1:0]  tag;
+    logic [ROB_BEAT_W-1:0]  beat;
+  } drd_t;
+
+  // Direct read beat, reorder buffer to gradient unit, one per port
+  typedef struct packed {
+    logic [GRAD_TAG_W-1:0] tag;
+    logic [ROB_BEAT_W-1:0] beat;
+    logic                  err;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
+  } dbeat_t;
+
+  // Row write beat, gradient unit to output writer and to the cache. The
+  // address, beat count, sample and feature are valid with first.
+  typedef struct packed {
+    logic [ADDR_W-1:0]      addr;
+    logic [ROW_BEATS_W-1:0] beats;
+    logic [SAMPLE_W-1:0]    sample;
+    logic [FEAT_W-1:0]      feature;
+    logic                   first;
+    logic                   last;
+    logic [AXI_DATA_W-1:0]  data;
+  } gwbeat_t;
+
+  // Backward job status, gradient unit to output writer after the last row
+  typedef struct packed {
+    logic [ERR_KINDS-1:0] errs;
+    err_e                 first_err;
+    logic [SAMPLE_W-1:0]  first_sample;
+    logic [FEAT_W-1:0]    first_feature;
+    logic [31:0]          poisoned;
+  } gend_t;
+
+  // Injection into the next accumulator word written
+  typedef struct packed {
+    logic [4:0] codeword;
+    logic       two;
+    logic [6:0] bit1;
+    logic [6:0] bit0;
+  } grad_inject_t;
+
+  // Set of a destination row: address bits 47:6 folded by XOR, slice by slice from bit 6
+  function automatic logic [GRAD_TAG_ADDR_W-1:0] grad_set_fold(
+      logic [GRAD_TAG_ADDR_W-1:0] addr, int set_w);
+    grad_set_fold = '0;
+    for (int bit_index = 0; bit_index < GRAD_TAG_ADDR_W; bit_index++) begin
+      grad_set_fold[bit_index%set_w] ^= addr[bit_index];
+    end
+  endfunction
+
+  // Accumulator words of a row of D elements
+  function automatic logic [2:0] grad_row_words(logic [DIM_W-1:0] dim);
+    return 3'(dim >> 2) + 3'd1;
+  endfunction
+
+  // Beats of a dY vector: D elements of 4 or 2 bytes, rounded up to 64 bytes
+  function automatic logic [ROW_BEATS_W-1:0] grad_dy_beats(logic [DIM_W-1:0] dim, logic bf16);
+    return bf16 ? ROW_BEATS_W'((int'(dim) >> 1) + 1) : ROW_BEATS_W'(int'(dim) + 1);
   endfunction
 
   // Row-table allocation, issuer to reorder buffer. A hit row (hot) has its
