@@ -601,6 +601,18 @@ package fsh_pkg;
     logic [31:0]          poisoned;
   } gend_t;
 
+  // Group entry in allocation order, read by the flush engine
+  typedef struct packed {
+    logic [GRAD_TAG_ADDR_W-1:0] addr;
+    logic [GRAD_WORD_W-1:0]     word;
+    logic [SAMPLE_W-1:0]        sample;
+    logic [FEAT_W-1:0]          feature;
+  } grad_entry_t;
+
+  // Read latencies of the entry list and of a decoded accumulator word
+  localparam int GRAD_LIST_RD_LAT = 1;
+  localparam int GRAD_ACC_RD_LAT = 3;
+
   // Injection into the next accumulator word written
   typedef struct packed {
     logic [4:0] codeword;
