@@ -28,7 +28,7 @@ Build parameters
 ================
 
 The parameters are set when the block is built and can be read back from the
-``BUILD0``, ``BUILD1`` and ``BUILD2`` registers.
+``BUILD0`` to ``BUILD3`` registers.
 
 ==================  =======  ==============  =======================================
 Parameter           Default  Supported       Meaning
@@ -42,6 +42,10 @@ Parameter           Default  Supported       Meaning
 ``HOT_WAYS``        4        2 to 4          ways of every set
 ``HOT_BEATS``       1024     256 to 1024     64-byte beats of the cache's data store,
                                              a multiple of 4
+``GRAD_WORDS``      128      16 to 128       accumulator words of each group, a power
+                                             of 2
+``GRAD_SETS``       64       4 to 64         sets of each group, a power of 2
+``GRAD_WAYS``       4        1 to 4          entries of every set
 ==================  =======  ==============  =======================================
 
 Ports
@@ -149,7 +153,8 @@ After reset every register holds its reset value, the ring is empty
 (``RING_HEAD`` and ``RING_TAIL`` are zero), the completion queue is empty,
 no job is in flight, the ECC and cache counters are zero, the cycle counter
 is zero and the hot-row cache is empty. A reset in the middle of a pin job
-leaves no row pinned.
+leaves no row pinned. A reset in the middle of a backward job is described under
+Backward scatter-add.
 
 Registers
 =========
@@ -159,56 +164,75 @@ Reads and writes to unmapped addresses complete with OKAY, reads return zero
 and writes are ignored. A read and a write accepted in the same cycle are
 independent, and the read returns the value from before the write.
 
-======  ====================  ======  ======  ==================================================
-Offset  Name                  Access  Reset   Description
-======  ====================  ======  ======  ==================================================
-0x000   ``ID``                RO      see     0x46534801
-0x004   ``BUILD0``            RO      build   [7:0] ``NUM_RD_PORTS``, [15:8] ``IDS_PER_PORT``,
-                                              [23:16] ``ARRAY_N``, [31:24] ``F_MAX``
-0x008   ``BUILD1``            RO      build   [15:0] ``D_MAX``, [23:16] completion queue depth
-                                              (16), [31:24] jobs in flight (4)
-0x00C   ``BUILD2``            RO      build   [11:0] ``HOT_SETS``, [15:12] ``HOT_WAYS``,
-                                              [31:16] ``HOT_BEATS``
-0x010   ``CTRL``              RW      0       [0] ``ENABLE``, [1] ``STOP``, [2] ``IRQ_EN``
-0x014   ``STATUS``            mixed   0x1     [0] ``IDLE`` (RO), [1] ``PROTO_ERR`` (W1C),
-                                              [2] ``DOORBELL_ERR`` (W1C), [3] ``CQ_FULL`` (RO),
-                                              [6:4] jobs in flight (RO)
-0x020   ``RING_BASE_LO``      RW      0       ring address bits 31:6, bits 5:0 read as zero
-0x024   ``RING_BASE_HI``      RW      0       [15:0] ring address bits 47:32
-0x028   ``RING_SIZE``         RW      0       [15:0] ring entries
-0x02C   ``RING_TAIL``         RW      0       [15:0] doorbell, index of the next free entry
-0x030   ``RING_HEAD``         RO      0       [15:0] index of the next descriptor to fetch
-0x040   ``CQ_COUNT``          RO      0       [4:0] entries in the completion queue
-0x044   ``CQ_TAG``            RO      0       job tag of the oldest entry
-0x048   ``CQ_INFO``           RO      0       [7:0] error bits, [11:8] first error code,
-                                              [21:16] first error feature
-0x04C   ``CQ_ERR_SAMPLE``     RO      0       [15:0] first error sample
-0x050   ``CQ_POISONED``       RO      0       poisoned bags of the job
-0x054   ``CQ_START_LO``       RO      0       start stamp bits 31:0
-0x058   ``CQ_START_HI``       RO      0       start stamp bits 63:32
-0x05C   ``CQ_END_LO``         RO      0       end stamp bits 31:0
-0x060   ``CQ_END_HI``         RO      0       end stamp bits 63:32
-0x064   ``CQ_POP``            WO      -       any write removes the oldest entry
-0x070   ``ECC_INJECT``        RW      0       [6:0] first bit, [14:8] second bit, [16] ``ARM``,
-                                              [17] ``TWO``
-0x074   ``ECC_CORRECTED``     RW      0       corrected single-bit errors, a write clears
-0x078   ``ECC_UNCORRECTED``   RW      0       double-bit errors, a write clears
-0x080   ``CYCLE_LO``          RO      0       cycle counter bits 31:0, latches bits 63:32
-0x084   ``CYCLE_HI``          RO      0       bits 63:32 latched by the last ``CYCLE_LO`` read
-0x090   ``HOT_LOOKUPS``       RW      0       row requests looked up, a write clears
-0x094   ``HOT_HITS``          RW      0       lookups that hit, a write clears
-0x098   ``HOT_ENTRIES``       RO      0       valid cache entries
-0x09C   ``HOT_FILL``          RO      0       data-store beats used (the fill pointer)
-0x0A0   ``HOT_ECC_CORRECTED`` RW      0       cache codewords read with a corrected error,
-                                              a write clears
-0x0A4   ``HOT_ECC_UNCORR``    RW      0       cache codewords read with an uncorrectable
-                                              error, a write clears
-0x0A8   ``HOT_TAG_PARITY``    RW      0       lookups that found a valid way with a tag
-                                              parity error, a write clears
-0x0AC   ``HOT_INJECT``        RW      0       [6:0] first bit, [14:8] second bit, [16]
-                                              ``ARM``, [17] ``TWO``, [19:18] target,
-                                              [22:20] data codeword
-======  ====================  ======  ======  ==================================================
+======  ======================  ======  ======  ==================================================
+Offset  Name                    Access  Reset   Description
+======  ======================  ======  ======  ==================================================
+0x000   ``ID``                  RO      see     0x46534801
+0x004   ``BUILD0``              RO      build   [7:0] ``NUM_RD_PORTS``, [15:8] ``IDS_PER_PORT``,
+                                                [23:16] ``ARRAY_N``, [31:24] ``F_MAX``
+0x008   ``BUILD1``              RO      build   [15:0] ``D_MAX``, [23:16] completion queue depth
+                                                (16), [31:24] jobs in flight (4)
+0x00C   ``BUILD2``              RO      build   [11:0] ``HOT_SETS``, [15:12] ``HOT_WAYS``,
+                                                [31:16] ``HOT_BEATS``
+0x010   ``CTRL``                RW      0       [0] ``ENABLE``, [1] ``STOP``, [2] ``IRQ_EN``
+0x014   ``STATUS``              mixed   0x1     [0] ``IDLE`` (RO), [1] ``PROTO_ERR`` (W1C),
+                                                [2] ``DOORBELL_ERR`` (W1C), [3] ``CQ_FULL`` (RO),
+                                                [6:4] jobs in flight (RO)
+0x018   ``BUILD3``              RO      build   [15:0] ``GRAD_WORDS``, [23:16] ``GRAD_SETS``,
+                                                [27:24] ``GRAD_WAYS``
+0x020   ``RING_BASE_LO``        RW      0       ring address bits 31:6, bits 5:0 read as zero
+0x024   ``RING_BASE_HI``        RW      0       [15:0] ring address bits 47:32
+0x028   ``RING_SIZE``           RW      0       [15:0] ring entries
+0x02C   ``RING_TAIL``           RW      0       [15:0] doorbell, index of the next free entry
+0x030   ``RING_HEAD``           RO      0       [15:0] index of the next descriptor to fetch
+0x040   ``CQ_COUNT``            RO      0       [4:0] entries in the completion queue
+0x044   ``CQ_TAG``              RO      0       job tag of the oldest entry
+0x048   ``CQ_INFO``             RO      0       [7:0] error bits, [11:8] first error code,
+                                                [21:16] first error feature
+0x04C   ``CQ_ERR_SAMPLE``       RO      0       [15:0] first error sample
+0x050   ``CQ_POISONED``         RO      0       poisoned bags of the job
+0x054   ``CQ_START_LO``         RO      0       start stamp bits 31:0
+0x058   ``CQ_START_HI``         RO      0       start stamp bits 63:32
+0x05C   ``CQ_END_LO``           RO      0       end stamp bits 31:0
+0x060   ``CQ_END_HI``           RO      0       end stamp bits 63:32
+0x064   ``CQ_POP``              WO      -       any write removes the oldest entry
+0x070   ``ECC_INJECT``          RW      0       [6:0] first bit, [14:8] second bit, [16] ``ARM``,
+                                                [17] ``TWO``
+0x074   ``ECC_CORRECTED``       RW      0       corrected single-bit errors, a write clears
+0x078   ``ECC_UNCORRECTED``     RW      0       double-bit errors, a write clears
+0x080   ``CYCLE_LO``            RO      0       cycle counter bits 31:0, latches bits 63:32
+0x084   ``CYCLE_HI``            RO      0       bits 63:32 latched by the last ``CYCLE_LO`` read
+0x090   ``HOT_LOOKUPS``         RW      0       row requests looked up, a write clears
+0x094   ``HOT_HITS``            RW      0       lookups that hit, a write clears
+0x098   ``HOT_ENTRIES``         RO      0       valid cache entries
+0x09C   ``HOT_FILL``            RO      0       data-store beats used (the fill pointer)
+0x0A0   ``HOT_ECC_CORRECTED``   RW      0       cache codewords read with a corrected error,
+                                                a write clears
+0x0A4   ``HOT_ECC_UNCORR``      RW      0       cache codewords read with an uncorrectable
+                                                error, a write clears
+0x0A8   ``HOT_TAG_PARITY``      RW      0       lookups that found a valid way with a tag
+                                                parity error, a write clears
+0x0AC   ``HOT_INJECT``          RW      0       [6:0] first bit, [14:8] second bit, [16]
+                                                ``ARM``, [17] ``TWO``, [19:18] target,
+                                                [22:20] data codeword
+0x0B0   ``GRAD_CONTRIB``        RW      0       lookups that contributed, a write clears
+0x0B4   ``GRAD_MERGED``         RW      0       contributions added into an existing entry,
+                                                a write clears
+0x0B8   ``GRAD_ROWS``           RW      0       rows written by backward jobs, a write clears
+0x0BC   ``GRAD_GROUPS``         RW      0       groups closed with an entry, a write clears
+0x0C0   ``GRAD_ECC_CORR``       RW      0       accumulator codewords read with a corrected
+                                                error, a write clears
+0x0C4   ``GRAD_ECC_UNCORR``     RW      0       accumulator codewords read with an
+                                                uncorrectable error, a write clears
+0x0C8   ``GRAD_STALLS``         RW      0       cycles lookups waited for an accumulator
+                                                word, a write clears
+0x0CC   ``GRAD_HOLDS``          RW      0       cycles a row read waited for a B response,
+                                                a write clears
+0x0D0   ``GRAD_INJECT``         RW      0       [6:0] first bit, [14:8] second bit, [16]
+                                                ``ARM``, [17] ``TWO``, [22:18] codeword
+0x0D4   ``HOT_UPDATED``         RW      0       pinned rows updated by backward jobs, a
+                                                write clears
+======  ======================  ======  ======  ==================================================
 
 Descriptor ring
 ---------------
@@ -217,7 +241,7 @@ The ring holds ``RING_SIZE`` descriptors of 64 bytes at ``RING_BASE``.
 Software writes descriptors at the tail and then writes the new tail index to
 ``RING_TAIL``. The engine fetches the descriptor at ``RING_HEAD`` when all of
 the following hold: ``ENABLE`` is set, ``STOP`` is clear, ``RING_HEAD`` differs
-from ``RING_TAIL``, fewer than four jobs are in flight, no pin or unpin job
+from ``RING_TAIL``, fewer than four jobs are in flight, no pin, unpin or backward job
 is in flight, and the completion queue entries plus the jobs in flight are
 fewer than 16. ``RING_HEAD`` then
 advances by one and wraps from ``RING_SIZE`` minus one to zero. It can
@@ -327,7 +351,7 @@ Offset  Size    Field               Meaning
                                     the hot-row cache, [7] zero
 0x08    2       ``dim``             D, 16 to ``D_MAX`` in steps of 16
 0x0A    1       ``kind``            0 gather, 1 pin, 2 unpin listed rows,
-                                    3 unpin all
+                                    3 unpin all, 4 backward
 0x0B    5       reserved            ignored
 0x10    8       ``dense_addr``      dense matrix, B rows of D elements
 0x18    8       ``out_addr``        output rows
@@ -338,7 +362,8 @@ Offset  Size    Field               Meaning
 
 The fields above describe a gather job (kind 0). Pin and unpin jobs use only
 ``tag``, ``batch``, ``kind`` and ``table_addr``, as described under Pinned
-hot-row cache, and ignore the other fields.
+hot-row cache, and ignore the other fields. A backward job reads them as
+described under Backward scatter-add.
 
 Table entry
 -----------
@@ -387,7 +412,7 @@ Descriptor checks
 -----------------
 
 A job is rejected with ``DESC_ERR`` when its descriptor or table array read
-returns SLVERR or DECERR on any beat. A descriptor whose ``kind`` is above 3
+returns SLVERR or DECERR on any beat. A descriptor whose ``kind`` is above 4
 is rejected with ``DESC_INVALID`` and completes as a rejected gather job. The
 checks of pin and unpin jobs are given under Pinned hot-row cache. A gather
 job is rejected with ``DESC_INVALID`` when any of the following holds:
@@ -632,6 +657,204 @@ Counters
 hit. ``HOT_ENTRIES`` is the number of valid entries, and ``HOT_FILL`` the fill
 pointer. The counters that a write clears saturate at all ones.
 
+Backward scatter-add
+====================
+
+A backward job adds the gradients of a batch's pooled vectors into the rows
+they were gathered from. You give it the gradient of every pooled vector
+(``dY``) and, for every table, the same offset, index and weight lists as a
+gather. Every lookup then contributes its share of its bag's gradient to its
+row of an FP32 destination table. Lookups of the same row are summed on chip
+first, so a row is read and written once per group (see Groups) however
+often the batch looked it up.
+
+A backward job is a barrier like a pin job. It starts only when the
+completion entries of all earlier jobs are written, and no later descriptor
+is fetched until its own completion entry is written. Its start and end
+stamps follow the rules of a gather job.
+
+Job
+---
+
+A backward job is a descriptor of kind 4 with the fields of a gather job,
+read as follows.
+
+==================  ============================================================
+Field               Meaning in a backward job
+==================  ============================================================
+``batch``           samples B, 1 to 65,535
+``tables``          tables T, 1 to ``F_MAX`` - 1
+``flags[1:0]``      mode: 0 sum, 1 mean, 2 weighted sum
+``flags[2]``        INT64 indices and offsets
+``flags[5]``        ``dY`` is BF16, else FP32
+``dim``             D, 16 to ``D_MAX`` in steps of 16
+``dense_addr``      ``dY``, the gradient matrix
+``table_addr``      table array of T entries, each describing a destination table
+==================  ============================================================
+
+``flags[3]``, ``flags[4]``, ``flags[6]`` and ``out_addr`` are ignored. A
+table entry gives the destination table's base, row count, D, and its index,
+offset and weight lists, as for a gather. Its ``format`` must be FP32. A
+backward job is rejected with ``DESC_INVALID`` by the checks of a gather job
+(``out_addr`` is not checked) and when a table's format is not FP32.
+
+The gradient of feature t (1 to T) of sample s is the vector of D elements at
+``dY + (s * T + t - 1) * pitch``, where the pitch is D times the element size
+(4 bytes for FP32, 2 for BF16) rounded up to 64 bytes. Feature 0, the dense
+vector, has no gradient. Destination rows are FP32 rows of D elements at
+``base + index * 4D``, so every destination row is 64-byte aligned and takes
+D/16 beats.
+
+Contributions
+-------------
+
+The bags are taken table by table: all bags of table 1 in sample order, then
+those of table 2, and so on up to table T. Each bag is taken in index-list
+order. Offsets, indices and weights are read and checked as for a gather (see
+Bags).
+
+A non-empty bag of length L, with gradient ``g`` widened exactly to FP32
+(a NaN becomes the canonical NaN), has the coefficient vector
+
+==================  ============================================================
+Mode                Coefficient of lookup i
+==================  ============================================================
+sum                 ``c = g``
+mean                ``c = fp32(r * g)``, ``r = fp32(1/L)`` correctly rounded
+weighted sum        ``c_i = fp32(w_i * g)``, ``w_i`` the lookup's weight
+==================  ============================================================
+
+and every lookup contributes its coefficient to its destination row. A
+lookup contributes nothing when its index is out of range or came from a
+failed read, when its weight came from a failed read, when its bag is
+poisoned by its offsets, or when any beat of its bag's ``dY`` read returned
+SLVERR or DECERR. An empty bag reads no ``dY`` and contributes nothing.
+
+Groups
+------
+
+Contributions are summed in groups. A group holds entries, one per
+destination row address, and each entry holds the sum ``a`` of its row's
+contributions in the order they were taken: ``a = c`` for the first, then
+``a = fp32(a + c)`` element by element. When a group is closed, its rows are
+written back in the order their entries were opened. For every entry the
+row ``G`` is read and ``fp32(G + a)`` is written back element by element,
+once. A row that appears in several groups is therefore read and written
+once per group, and the groups are applied in order.
+
+The capacity of a group is set by three build parameters. A group has
+``GRAD_SETS`` sets of ``GRAD_WAYS`` entries and ``GRAD_WORDS`` words, and an
+entry of a row of D elements takes ceil(D/64) words. The set of a row is the
+XOR of its address bits 47:6 folded into log2(``GRAD_SETS``) bits, slice by
+slice from bit 6 (bit 6 + k goes to set bit k mod log2(``GRAD_SETS``)).
+
+A contribution to row X is taken as follows.
+
+1. If the group holds an entry of X, the contribution is added to it.
+2. Otherwise a new entry is opened in the lowest way of X's set that holds
+   no entry, if the words used by the group's entries plus ceil(D/64) do not
+   exceed ``GRAD_WORDS``.
+3. Otherwise the group is closed, and the contribution opens the first entry
+   of the next group.
+
+The last group is closed at the end of the job. A job whose lookups all
+contribute nothing writes nothing. The result therefore depends on the build
+parameters only where a group fills, and you can predict every group
+boundary from the rules above.
+
+Writes and reads
+----------------
+
+Every row write is one write of D/16 beats, split into two bursts where it
+crosses a 4 KB boundary. The row writes of a job appear on the write port in
+group order and, within a group, in entry order. The destination rows are
+read with row bursts (ARID bit 6 clear) on either read port, and the
+gradients with one read of pitch/64 beats per non-empty bag, also split at
+4 KB. A read of a destination row is issued only after the B responses of
+every earlier write of that row, so a row in two consecutive groups reads
+the value of the first write. The order of reads is otherwise free, and
+reads of the next group can be issued while the rows of the previous group
+are still being written.
+
+Errors
+------
+
+A bag that loses a contribution, or has poisoned offsets, counts once in
+``CQ_POISONED`` and reports the lowest code among its causes (``OFFSET_ERR``,
+``IDX_RANGE`` or ``RD_ERR``, the last also for a failed ``dY`` read) at its
+sample and feature. The lookups of the bag that have no fault still
+contribute.
+
+A row that is not written counts once in ``CQ_POISONED`` and reports its
+cause at the sample and feature of its entry's first contribution. A row is
+not written when any beat of its read returned SLVERR or DECERR
+(``RD_ERR``), or when an accumulator word of its entry had an uncorrectable
+error (``ECC_UE``), whether found when the row was flushed or when a later
+contribution was added to the word. With both causes it reports
+``RD_ERR``. A write response other than OKAY sets ``WR_ERR`` and is
+reported as the first error only when no other error occurred, at the
+sample and feature of the row's first contribution.
+
+The first error of a backward job is the one with the lowest sample, then
+the lowest feature, then the lowest code, over bags and rows. The completion
+entry holds the error bits, this first error and ``CQ_POISONED``, the
+number of such bags plus the rows not written.
+
+Accumulator ECC and injection
+-----------------------------
+
+Every 64 bits of an accumulator word (two FP32 elements) carry 8 check bits
+of the (72,64) SECDED code of the scratchpad, so a word of 64 elements holds
+32 codewords, codeword k holding elements 2k and 2k + 1. A new entry writes
+whole words, with +0.0 in the elements at and above D. A single-bit error
+is corrected and counted in ``GRAD_ECC_CORR``, and a double-bit error is
+counted in ``GRAD_ECC_UNCORR`` and leaves the entry's row unwritten, as above.
+The counters count every codeword read with an error.
+
+A ``GRAD_INJECT`` write that sets ``ARM`` flips bit ``[6:0]``, and also bit
+``[14:8]`` when ``TWO`` is set, of codeword ``[22:18]`` of the next
+accumulator word written, whether by a new entry or by an addition. Bit
+positions 0 to 63 are data and 64 to 71 check bits. ``ARM`` clears when the
+flip has been applied.
+
+Pinned rows
+-----------
+
+Every row a backward job writes is compared with the pinned hot-row cache.
+When a valid entry holds the same address, format FP32 and the job's D, the
+new row is also written into that entry's data-store beats, with fresh check
+bits, and the entry stays pinned. A later gather that looks the row up
+therefore reads the new row from the cache. A row that is not written is not
+updated. After ``WR_ERR`` the row in memory and its pinned copy may differ,
+so you should unpin it. Pinned rows of other formats or sizes at
+overlapping addresses are not updated, and keeping them consistent is up to
+software. ``HOT_UPDATED`` counts the rows updated.
+
+Counters
+--------
+
+==================  ============================================================
+Register            Counts
+==================  ============================================================
+``GRAD_CONTRIB``    lookups that contributed
+``GRAD_MERGED``     contributions added into an existing entry
+``GRAD_ROWS``       rows written
+``GRAD_GROUPS``     groups closed with at least one entry
+``GRAD_STALLS``     cycles the lookups waited for an accumulator word still
+                    being added
+``GRAD_HOLDS``      cycles a destination row read waited for a B response
+==================  ============================================================
+
+A write to a counter clears it, and the counters saturate at all ones.
+
+Reset
+-----
+
+A reset in the middle of a backward job leaves every destination row of the
+job either unchanged, written with its new value, or, for a row whose write
+was in progress, undefined. The cache is empty after the reset, as after
+every reset.
+
 Numerics
 ========
 
@@ -709,8 +932,11 @@ Code    Name                Cause                                           Effe
                             or row read
                             SLVERR or DECERR on a list or row read of a     entry not taken
                             pin or unpin job
+                            SLVERR or DECERR on a ``dY`` or destination     no contribution, or row
+                            row read of a backward job                      not written
 6       ``ECC_UE``          double-bit error in the scratchpad              affected pairs NaN
                             double-bit error in the hot-row cache           bag NaN
+                            double-bit error in a backward accumulator      row not written
 7       ``WR_ERR``          write response other than OKAY                  data may be lost
 8       ``HOT_FULL``        pin entry found no free way or no room in the   entry not pinned
                             cache's data store
@@ -774,6 +1000,7 @@ completion entry written and ``CQ_POP``             the count is unchanged, and 
 sticky status event and its write-one-to-clear      the event wins and the bit stays set
 ``ECC_INJECT`` write and the flip being applied     the write wins, so a new ``ARM`` is kept
 ``HOT_INJECT`` write and the flip being applied     the write wins, so a new ``ARM`` is kept
+``GRAD_INJECT`` write and the flip being applied    the write wins, so a new ``ARM`` is kept
 ECC counter increment and its clearing write        the clear wins
 cache counter increment and its clearing write      the clear wins
 control reads and row bursts on port 0              they alternate when both wait, and which goes
@@ -783,10 +1010,12 @@ control reads and row bursts on port 0              they alternate when both wai
 Ordering
 ========
 
-Jobs complete in ring order. A pin or unpin job is a barrier, so it starts
-after every earlier job has completed and every later job starts after it
-has completed. Within a job, output rows may be written in any
-order, but every byte is written once. The completion entry of a job is
+Jobs complete in ring order. A pin, unpin or backward job is a barrier, so
+it starts after every earlier job has completed and every later job starts
+after it has completed. Within a gather job, output rows may be written in any
+order, but every byte is written once. A backward job writes its rows in the
+order given under Backward scatter-add, and reads a row only after the write
+responses of its earlier writes. The completion entry of a job is
 written only after the write responses of all its bursts and all bursts of
 earlier jobs. Control reads and row reads can be outstanding at the same time
 and their responses may arrive in any order.
