@@ -3,7 +3,9 @@ Feshie-EMB microarchitecture
 ==============================
 
 The engine is eleven units in one pipeline, the pinned hot-row cache
-between the index fetch and the issuer included. Each unit hands the next a token
+between the index fetch and the issuer included, and a twelfth, the gradient
+unit, that takes the place of the reorder buffer's release side, pooling,
+the scratchpad, the array and the flatten unit during a backward job. Each unit hands the next a token
 that carries everything the next unit needs (format, D, bag length, sample,
 feature, job slot, flags), so no unit reads the configuration of another and
 up to four jobs can be in flight without context tables. The token types are
@@ -56,6 +58,17 @@ fsh_cmd        fsh_spad       ``cmd_spad_inject_*``           register   -
 fsh_spad       fsh_cmd        ``spad_cmd_ecc_*``              counters   -
 fsh_rob, ow    fsh_cmd        ``rob_cmd_stray``,              pulses     -
                               ``ow_cmd_stray``
+fsh_cmd        fsh_grad       ``cmd_grad_job``                job_t      yes
+fsh_idx        fsh_grad       ``idx_grad_bag``                bag_t      yes
+fsh_idx        fsh_grad       ``idx_grad_row``                rowreq_t   yes
+fsh_grad       fsh_issue      ``grad_issue_rd``               drd_t      yes
+fsh_rob        fsh_grad       ``rob_grad_beat[P]``            dbeat_t    no
+fsh_grad       fsh_ow         ``grad_ow_beat``                gwbeat_t   yes
+fsh_grad       fsh_ow         ``grad_ow_end``                 gend_t     yes
+fsh_ow         fsh_grad       ``ow_grad_row_done``            pulse      -
+fsh_grad       fsh_hot        ``grad_hot_upd``                gwbeat_t   no
+fsh_cmd        fsh_grad       ``cmd_grad_inject_*``           register   -
+fsh_grad       fsh_cmd        ``grad_cmd_count``              counters   -
 =============  =============  ==============================  =========  ===========
 
 Jobs
@@ -72,6 +85,27 @@ The table array is loaded into one half of the index fetch's table RAM
 before the job token is sent. The command processor loads half h only while
 ``idx_cmd_half_free[h]`` is set, and the index fetch clears it from the job
 token until the job's last row request has been issued.
+
+Backward jobs
+=============
+
+A backward job is held by the command processor until every earlier job has
+completed, so no gather or pin job shares the engine with it. Its table
+array loads as for a gather, and its job token goes to the index fetch, the
+output writer and the gradient unit. The index fetch walks the bags table by
+table and sends bag tokens and row requests to the gradient unit in place of
+the reorder buffer and the cache. The gradient unit reads the ``dY``
+vectors and destination rows with direct reads: the issuer gives them a
+row-burst ID on the port the gradient unit names and splits them at 4 KB,
+but they take no row-table entry and no lines, and the reorder buffer passes
+their beats straight to the gradient unit with the landing tag and beat of
+the request. The gradient unit reserves the landing space before it asks for
+a read, so ``RREADY`` stays high. Rows to write go to the output writer as a
+beat stream, with the job's status after the last row, and the output writer
+reports each row's last B response back, which the gradient unit needs for
+its read hold. Every beat the output writer accepts is also copied to the
+cache's write-update port. The gradient unit's own structure is described
+on its unit page.
 
 Control reads
 =============
