@@ -10,7 +10,10 @@ module fsh_cmd
     parameter int F_MAX        = DEFAULT_F_MAX,
     parameter int HOT_SETS     = DEFAULT_HOT_SETS,
     parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
-    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS,
+    parameter int GRAD_WORDS   = DEFAULT_GRAD_WORDS,
+    parameter int GRAD_SETS    = DEFAULT_GRAD_SETS,
+    parameter int GRAD_WAYS    = DEFAULT_GRAD_WAYS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -95,6 +98,18 @@ module fsh_cmd
     output hot_inject_t                                       cmd_hot_inject,
     input  logic                                              hot_cmd_inject_done,
 
+    // Backward jobs
+    output logic cmd_grad_job_valid,
+    input  logic grad_cmd_job_ready,
+    output job_t cmd_grad_job,
+
+    // Gradient unit counters and injection
+    input  logic         [GRAD_COUNTERS-1:0][GRAD_COUNTER_W-1:0] grad_cmd_count,
+    output logic         [GRAD_COUNTERS-1:0]                     cmd_grad_count_clear,
+    output logic                                                 cmd_grad_inject_arm,
+    output grad_inject_t                                         cmd_grad_inject,
+    input  logic                                                 grad_cmd_inject_done,
+
     // Stray responses
     input logic rob_cmd_stray,
     input logic ow_cmd_stray
@@ -159,6 +174,8 @@ module fsh_cmd
   logic       [               JOB_W-1:0] fetch_cq_barrier_job;
   hotjob_t                               fetch_cq_barrier;
   logic                                  cq_fetch_barrier_done;
+  logic                                  cq_fetch_alone;
+  logic                                  cq_fetch_last_end;
   logic       [           JOB_CNT_W-1:0] jobs_q;
   logic       [           JOB_TAG_W-1:0] slot_tag_q                [MAX_JOBS];
   logic       [             STAMP_W-1:0] slot_start_q              [MAX_JOBS];
@@ -194,7 +211,10 @@ module fsh_cmd
       .F_MAX       (F_MAX),
       .HOT_SETS    (HOT_SETS),
       .HOT_WAYS    (HOT_WAYS),
-      .HOT_BEATS   (HOT_BEATS)
+      .HOT_BEATS   (HOT_BEATS),
+      .GRAD_WORDS  (GRAD_WORDS),
+      .GRAD_SETS   (GRAD_SETS),
+      .GRAD_WAYS   (GRAD_WAYS)
   ) u_regs (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -250,6 +270,11 @@ module fsh_cmd
       .cmd_hot_inject_arm      (cmd_hot_inject_arm),
       .cmd_hot_inject          (cmd_hot_inject),
       .hot_cmd_inject_done     (hot_cmd_inject_done),
+      .grad_cmd_count          (grad_cmd_count),
+      .cmd_grad_count_clear    (cmd_grad_count_clear),
+      .cmd_grad_inject_arm     (cmd_grad_inject_arm),
+      .cmd_grad_inject         (cmd_grad_inject),
+      .grad_cmd_inject_done    (grad_cmd_inject_done),
       .rob_cmd_stray           (rob_cmd_stray),
       .ow_cmd_stray            (ow_cmd_stray)
   );
@@ -278,6 +303,8 @@ module fsh_cmd
       .fetch_cq_barrier_job     (fetch_cq_barrier_job),
       .fetch_cq_barrier         (fetch_cq_barrier),
       .cq_fetch_barrier_done    (cq_fetch_barrier_done),
+      .cq_fetch_alone           (cq_fetch_alone),
+      .cq_fetch_last_end        (cq_fetch_last_end),
       .cmd_issue_creq_valid     (fetch_creq_valid),
       .issue_cmd_creq_ready     (fetch_creq_ready),
       .cmd_issue_creq           (fetch_creq),
@@ -295,7 +322,10 @@ module fsh_cmd
       .idx_cmd_half_free        (idx_cmd_half_free),
       .cmd_ow_job_valid         (cmd_ow_job_valid),
       .ow_cmd_job_ready         (ow_cmd_job_ready),
-      .cmd_ow_job               (cmd_ow_job)
+      .cmd_ow_job               (cmd_ow_job),
+      .cmd_grad_job_valid       (cmd_grad_job_valid),
+      .grad_cmd_job_ready       (grad_cmd_job_ready),
+      .cmd_grad_job             (cmd_grad_job)
   );
 
   // Start a job only if its completion entry is already reserved
@@ -323,6 +353,11 @@ module fsh_cmd
       slot_tag_q[fetch_cq_tag_job] <= fetch_cq_tag;
     end
   end
+
+  // Let a backward job load once it is the only job in flight, and lift its
+  // fetch barrier when the last entry is written
+  assign cq_fetch_alone = (jobs_q == JOB_CNT_W'(1));
+  assign cq_fetch_last_end = end_valid_q & (jobs_q == JOB_CNT_W'(1));
 
   // Hand a pin or unpin job over once it is the only job in flight
   assign bar_start = (bar_state_q == BAR_IDLE) & fetch_cq_barrier_valid & (jobs_q == JOB_CNT_W'(1));

@@ -34,6 +34,10 @@ module fsh_cmd_fetch
     output hotjob_t             fetch_cq_barrier,
     input  logic                cq_fetch_barrier_done,
 
+    // Backward jobs wait for the earlier jobs to complete
+    input logic cq_fetch_alone,
+    input logic cq_fetch_last_end,
+
     // Control reads
     output logic   cmd_issue_creq_valid,
     input  logic   issue_cmd_creq_ready,
@@ -63,7 +67,12 @@ module fsh_cmd_fetch
     // Output writer
     output logic cmd_ow_job_valid,
     input  logic ow_cmd_job_ready,
-    output job_t cmd_ow_job
+    output job_t cmd_ow_job,
+
+    // Gradient unit
+    output logic cmd_grad_job_valid,
+    input  logic grad_cmd_job_ready,
+    output job_t cmd_grad_job
 );
 
   localparam int LINE_W = ADDR_W - BEAT_OFFSET_W;
@@ -72,6 +81,8 @@ module fsh_cmd_fetch
   localparam int COUNT_W = $clog2(PAGE_LINES) + 1;
   localparam int DIM_SHIFT = $clog2(DIM_STEP);
   localparam int IDX_TOKENS = 2;
+  localparam int GRAD_TOKENS = 2;
+  localparam int GRAD_LEVEL_W = $clog2(GRAD_TOKENS + 1);
 
   // Control read tag kinds
   localparam logic TAG_DESC = 1'b0;
@@ -117,6 +128,7 @@ module fsh_cmd_fetch
   typedef struct packed {
     err_e                err;
     logic                barrier;
+    logic                backward;
     hot_job_e            hot_kind;
     logic [SAMPLE_W-1:0] batch;
     logic [FEAT_W-1:0]   tables;
@@ -139,7 +151,8 @@ module fsh_cmd_fetch
     LD_ISSUE,
     LD_WAIT,
     LD_TOKEN,
-    LD_BARRIER
+    LD_BARRIER,
+    LD_HOLD
   } ld_state_e;
 
   // Only the alignment bits and the bits above the address width are checked
@@ -179,6 +192,8 @@ module fsh_cmd_fetch
   // Descriptor check and store
   logic                                   desc_arrive;
   logic                                   desc_kind_barrier;
+  logic                                   desc_kind_backward;
+  logic                                   out_invalid;
   logic                                   gather_invalid;
   logic                                   list_invalid;
   logic                                   desc_invalid;
@@ -228,15 +243,17 @@ module fsh_cmd_fetch
   logic                                   token_go;
   logic                                   idx_push_ready;
   logic                                   ow_push_ready;
+  logic                                   grad_push_ready;
   // Token queue levels are for the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(IDX_TOKENS+1)-1:0] idx_job_level;
+  logic        [        GRAD_LEVEL_W-1:0] grad_job_level;
   logic        [  $clog2(MAX_JOBS+1)-1:0] ow_job_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Launch a descriptor read when the ring has work and a job may start. Only
-  // one descriptor read is outstanding at a time, because a pin or unpin job
-  // found in it must stop the next fetch.
+  // one descriptor read is outstanding at a time, because a pin, unpin or
+  // backward job found in it must stop the next fetch.
   assign launch_ok = regs_fetch_enable & (ring_head_q != regs_fetch_ring_tail) & cq_fetch_room &
       (desc_pending_q == '0) & ~barrier_q;
   assign creq_load = ~creq_valid_q | issue_cmd_creq_ready;
@@ -336,11 +353,12 @@ module fsh_cmd_fetch
         (desc_raw.tables > 8'(F_MAX - 1)) || (desc_raw.dim[DIM_SHIFT-1:0] != '0) ||
         (desc_raw.dim < 16'(DIM_STEP)) || (desc_raw.dim > 16'(D_MAX)) ||
         (desc_raw.flags.mode == 2'd3) || desc_raw.flags.zero ||
-        addr_bad(desc_raw.dense_addr) || addr_bad(desc_raw.out_addr) ||
-        addr_bad(desc_raw.table_addr);
+        addr_bad(desc_raw.dense_addr) || addr_bad(desc_raw.table_addr);
+    out_invalid = addr_bad(desc_raw.out_addr);
     list_invalid = (desc_raw.batch == '0) || addr_bad(desc_raw.table_addr);
     case (desc_raw.kind)
-      KIND_GATHER: desc_invalid = gather_invalid;
+      KIND_GATHER: desc_invalid = gather_invalid | out_invalid;
+      KIND_BACKWARD: desc_invalid = gather_invalid;
       KIND_PIN, KIND_UNPIN: desc_invalid = list_invalid;
       KIND_UNPIN_ALL: desc_invalid = 1'b0;
       default: desc_invalid = 1'b1;
@@ -357,10 +375,12 @@ module fsh_cmd_fetch
   // A failed read leaves the kind unknown, so the job is rejected as a gather job
   assign desc_kind_barrier = ~resp_err_q & (desc_raw.kind inside {KIND_PIN, KIND_UNPIN,
                                                                   KIND_UNPIN_ALL});
+  assign desc_kind_backward = ~resp_err_q & (desc_raw.kind == KIND_BACKWARD);
 
   always_comb begin
     desc_wr_entry.err         = desc_err;
     desc_wr_entry.barrier     = desc_kind_barrier;
+    desc_wr_entry.backward    = desc_kind_backward;
     desc_wr_entry.hot_kind    = hot_job_e'(desc_raw.kind[1:0] - 2'd1);
     desc_wr_entry.batch       = desc_raw.batch;
     desc_wr_entry.tables      = desc_raw.tables[FEAT_W-1:0];
@@ -374,6 +394,14 @@ module fsh_cmd_fetch
     desc_wr_entry.dense_addr  = desc_raw.dense_addr[ADDR_W-1:0];
     desc_wr_entry.out_addr    = desc_raw.out_addr[ADDR_W-1:0];
     desc_wr_entry.table_line  = desc_raw.table_addr[ADDR_W-1:BEAT_OFFSET_W];
+
+    // Drop the fields a backward job ignores
+    if (desc_kind_backward) begin
+      desc_wr_entry.out_bf16    = 1'b0;
+      desc_wr_entry.dense_first = 1'b0;
+      desc_wr_entry.hot_lookup  = 1'b0;
+      desc_wr_entry.out_addr    = '0;
+    end
   end
 
   fsh_ram_1r1w #(
@@ -404,7 +432,8 @@ module fsh_cmd_fetch
     entry_invalid = (entry_raw.format > 8'(FMT_FP8_E5M2)) || (entry_raw.dim != ld_dim_bytes) ||
         addr_bad(entry_raw.base) || addr_bad(entry_raw.index_addr) ||
         addr_bad(entry_raw.offset_addr) ||
-        ((ld_entry_q.mode == MODE_WSUM) && addr_bad(entry_raw.weight_addr));
+        ((ld_entry_q.mode == MODE_WSUM) && addr_bad(entry_raw.weight_addr)) ||
+        (ld_entry_q.backward && (entry_raw.format != 8'(FMT_FP32)));
   end
 
   // Write the table RAM of the index fetch, one entry per beat
@@ -455,13 +484,15 @@ module fsh_cmd_fetch
     end
   end
 
-  // Hold further fetches from a pin or unpin descriptor until its entry is written
+  // Hold further fetches from a pin, unpin or backward descriptor until its
+  // entry is written. No later job is launched meanwhile, so the backward job
+  // is the last one in flight when its entry is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       barrier_q <= 1'b0;
-    end else if (desc_arrive && desc_kind_barrier) begin
+    end else if (desc_arrive && (desc_kind_barrier || desc_kind_backward)) begin
       barrier_q <= 1'b1;
-    end else if (cq_fetch_barrier_done) begin
+    end else if (cq_fetch_barrier_done || cq_fetch_last_end) begin
       barrier_q <= 1'b0;
     end
   end
@@ -484,7 +515,7 @@ module fsh_cmd_fetch
   end
 
   assign token_go = (ld_state_q == LD_TOKEN) & ow_push_ready &
-      ((job_err != ERR_NONE) | idx_push_ready);
+      ((job_err != ERR_NONE) | (idx_push_ready & (~ld_entry_q.backward | grad_push_ready)));
   assign ld_release = token_go | ((ld_state_q == LD_BARRIER) & cq_fetch_barrier_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -514,7 +545,14 @@ module fsh_cmd_fetch
             ld_state_q <= LD_BARRIER;
           end else if (desc_rd_entry.err != ERR_NONE) begin
             ld_state_q <= LD_TOKEN;
+          end else if (desc_rd_entry.backward) begin
+            ld_state_q <= LD_HOLD;
           end else begin
+            ld_state_q <= LD_HALF;
+          end
+        end
+        LD_HOLD: begin
+          if (cq_fetch_alone) begin
             ld_state_q <= LD_HALF;
           end
         end
@@ -621,6 +659,7 @@ module fsh_cmd_fetch
       job_token.dense_first  = ld_entry_q.dense_first;
       job_token.dense_bf16   = ld_entry_q.dense_bf16;
       job_token.hot_lookup   = ld_entry_q.hot_lookup;
+      job_token.backward     = ld_entry_q.backward;
       job_token.table_half   = ld_half_q;
       job_token.dense_addr   = ld_entry_q.dense_addr;
       job_token.out_addr     = ld_entry_q.out_addr;
@@ -640,6 +679,21 @@ module fsh_cmd_fetch
       .pop_ready (idx_cmd_job_ready),
       .pop_data  (cmd_idx_job),
       .level     (idx_job_level)
+  );
+
+  fsh_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(GRAD_TOKENS)
+  ) u_grad_job_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(token_go && (job_err == ERR_NONE) && ld_entry_q.backward),
+      .push_ready(grad_push_ready),
+      .push_data (job_token),
+      .pop_valid (cmd_grad_job_valid),
+      .pop_ready (grad_cmd_job_ready),
+      .pop_data  (cmd_grad_job),
+      .level     (grad_job_level)
   );
 
   fsh_fifo #(

@@ -11,6 +11,9 @@ module fsh_cmd_regs
     parameter  int HOT_SETS     = DEFAULT_HOT_SETS,
     parameter  int HOT_WAYS     = DEFAULT_HOT_WAYS,
     parameter  int HOT_BEATS    = DEFAULT_HOT_BEATS,
+    parameter  int GRAD_WORDS   = DEFAULT_GRAD_WORDS,
+    parameter  int GRAD_SETS    = DEFAULT_GRAD_SETS,
+    parameter  int GRAD_WAYS    = DEFAULT_GRAD_WAYS,
     localparam int RING_IDX_W   = 16,
     localparam int CQ_COUNT_W   = $clog2(CQ_DEPTH + 1),
     localparam int JOB_CNT_W    = $clog2(MAX_JOBS + 1)
@@ -86,6 +89,13 @@ module fsh_cmd_regs
     output hot_inject_t                                       cmd_hot_inject,
     input  logic                                              hot_cmd_inject_done,
 
+    // Gradient unit counters and injection
+    input  logic         [GRAD_COUNTERS-1:0][GRAD_COUNTER_W-1:0] grad_cmd_count,
+    output logic         [GRAD_COUNTERS-1:0]                     cmd_grad_count_clear,
+    output logic                                                 cmd_grad_inject_arm,
+    output grad_inject_t                                         cmd_grad_inject,
+    input  logic                                                 grad_cmd_inject_done,
+
     // Stray responses
     input logic rob_cmd_stray,
     input logic ow_cmd_stray
@@ -103,6 +113,7 @@ module fsh_cmd_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_BUILD2 = 12'h00C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CTRL = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUILD3 = 12'h018;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE_LO = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_BASE_HI = 12'h024;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_SIZE = 12'h028;
@@ -125,6 +136,9 @@ module fsh_cmd_regs
   localparam logic [AXIL_ADDR_W-1:0] REG_CYCLE_HI = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_HOT_COUNT = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_HOT_INJECT = 12'h0AC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_GRAD_COUNT = 12'h0B0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_GRAD_INJECT = 12'h0D0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HOT_UPDATED = 12'h0D4;
 
   localparam logic [WORD_W-1:0] ID_VALUE = 32'h4653_4801;
 
@@ -149,85 +163,97 @@ module fsh_cmd_regs
   localparam int HOT_INJECT_TARGET = 18;
   localparam int HOT_INJECT_WORD = 20;
   localparam int HOT_INJECT_W = HOT_INJECT_WORD + 3;
+  localparam int GRAD_INJECT_CODEWORD = 18;
+  localparam int GRAD_INJECT_W = GRAD_INJECT_CODEWORD + 5;
+
+  // Cache counters in the first block of registers, HOT_UPDATED on its own
+  localparam int HOT_BLOCK_COUNTERS = int'(HOT_CNT_UPDATED);
 
   // Counters that a write clears, the others are levels
   localparam logic [HOT_COUNTERS-1:0] HOT_CLEARABLE = HOT_COUNTERS'(
       (1 << HOT_CNT_LOOKUPS) | (1 << HOT_CNT_HITS) | (1 << HOT_CNT_CORRECTED) |
-      (1 << HOT_CNT_UNCORRECTED) | (1 << HOT_CNT_PARITY));
+      (1 << HOT_CNT_UNCORRECTED) | (1 << HOT_CNT_PARITY) | (1 << HOT_CNT_UPDATED));
 
   // Write channel
-  logic                           aw_held_q;
-  logic        [ AXIL_ADDR_W-1:0] aw_addr_q;
-  logic                           w_held_q;
-  logic        [      WORD_W-1:0] w_data_q;
-  logic        [      STRB_W-1:0] w_strb_q;
-  logic                           aw_take;
-  logic                           w_take;
-  logic                           aw_avail;
-  logic                           w_avail;
-  logic                           wr_fire;
+  logic                             aw_held_q;
+  logic         [  AXIL_ADDR_W-1:0] aw_addr_q;
+  logic                             w_held_q;
+  logic         [       WORD_W-1:0] w_data_q;
+  logic         [       STRB_W-1:0] w_strb_q;
+  logic                             aw_take;
+  logic                             w_take;
+  logic                             aw_avail;
+  logic                             w_avail;
+  logic                             wr_fire;
   // Byte offset ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [ AXIL_ADDR_W-1:0] wr_addr;
+  logic         [  AXIL_ADDR_W-1:0] wr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      WORD_W-1:0] wr_data;
-  logic        [      WORD_W-1:0] wr_mask;
-  logic                           bvalid_q;
+  logic         [       WORD_W-1:0] wr_data;
+  logic         [       WORD_W-1:0] wr_mask;
+  logic                             bvalid_q;
 
   // Read channel
-  logic                           ar_take;
-  logic        [ AXIL_ADDR_W-1:0] rd_addr;
-  logic        [      WORD_W-1:0] rd_word;
-  logic                           rvalid_q;
-  logic        [      WORD_W-1:0] rdata_q;
+  logic                             ar_take;
+  logic         [  AXIL_ADDR_W-1:0] rd_addr;
+  logic         [       WORD_W-1:0] rd_word;
+  logic                             rvalid_q;
+  logic         [       WORD_W-1:0] rdata_q;
 
   // Write decode
-  logic                           wr_ctrl;
-  logic                           wr_status;
-  logic                           wr_base_lo;
-  logic                           wr_base_hi;
-  logic                           wr_size;
-  logic                           wr_tail;
-  logic                           wr_pop;
-  logic                           wr_inject;
-  logic                           wr_corrected;
-  logic                           wr_uncorrected;
-  logic                           wr_hot_inject;
-  logic        [HOT_COUNTERS-1:0] wr_hot_count;
+  logic                             wr_ctrl;
+  logic                             wr_status;
+  logic                             wr_base_lo;
+  logic                             wr_base_hi;
+  logic                             wr_size;
+  logic                             wr_tail;
+  logic                             wr_pop;
+  logic                             wr_inject;
+  logic                             wr_corrected;
+  logic                             wr_uncorrected;
+  logic                             wr_hot_inject;
+  logic         [ HOT_COUNTERS-1:0] wr_hot_count;
+  logic                             wr_grad_inject;
+  logic         [GRAD_COUNTERS-1:0] wr_grad_count;
 
   // Register state
-  logic        [      CTRL_W-1:0] ctrl_q;
-  logic                           proto_err_q;
-  logic                           doorbell_err_q;
-  logic        [ BASE_LINE_W-1:0] ring_base_q;
-  logic        [  RING_IDX_W-1:0] ring_size_q;
-  logic        [  RING_IDX_W-1:0] ring_tail_q;
-  logic                           inject_arm_q;
-  logic                           inject_two_q;
-  logic        [             6:0] inject_bit0_q;
-  logic        [             6:0] inject_bit1_q;
-  logic        [             1:0] ecc_clear_q;
-  logic                           hot_arm_q;
-  hot_inject_t                    hot_inject_q;
-  logic        [HOT_COUNTERS-1:0] hot_clear_q;
-  logic        [            31:0] cycle_lo_q;
-  logic        [            31:0] cycle_hi_q;
-  logic                           cycle_lo_max_q;
-  logic        [            31:0] cycle_hi_latch_q;
+  logic         [       CTRL_W-1:0] ctrl_q;
+  logic                             proto_err_q;
+  logic                             doorbell_err_q;
+  logic         [  BASE_LINE_W-1:0] ring_base_q;
+  logic         [   RING_IDX_W-1:0] ring_size_q;
+  logic         [   RING_IDX_W-1:0] ring_tail_q;
+  logic                             inject_arm_q;
+  logic                             inject_two_q;
+  logic         [              6:0] inject_bit0_q;
+  logic         [              6:0] inject_bit1_q;
+  logic         [              1:0] ecc_clear_q;
+  logic                             hot_arm_q;
+  hot_inject_t                      hot_inject_q;
+  logic         [ HOT_COUNTERS-1:0] hot_clear_q;
+  logic                             grad_arm_q;
+  grad_inject_t                     grad_inject_q;
+  logic         [GRAD_COUNTERS-1:0] grad_clear_q;
+  logic         [             31:0] cycle_lo_q;
+  logic         [             31:0] cycle_hi_q;
+  logic                             cycle_lo_max_q;
+  logic         [             31:0] cycle_hi_latch_q;
 
   // Merged write values
-  logic        [      CTRL_W-1:0] ctrl_next;
-  logic        [   BASE_LO_W-1:0] base_lo_next;
-  logic        [            15:0] base_hi_next;
-  logic        [  RING_IDX_W-1:0] size_next;
-  logic        [  RING_IDX_W-1:0] tail_next;
-  logic        [    INJECT_W-1:0] inject_word;
-  logic        [    INJECT_W-1:0] inject_next;
-  logic        [HOT_INJECT_W-1:0] hot_inject_word;
-  logic        [HOT_INJECT_W-1:0] hot_inject_next;
-  logic                           idle;
-  logic                           config_open;
-  logic                           tail_bad;
+  logic         [       CTRL_W-1:0] ctrl_next;
+  logic         [    BASE_LO_W-1:0] base_lo_next;
+  logic         [             15:0] base_hi_next;
+  logic         [   RING_IDX_W-1:0] size_next;
+  logic         [   RING_IDX_W-1:0] tail_next;
+  logic         [     INJECT_W-1:0] inject_word;
+  logic         [     INJECT_W-1:0] inject_next;
+  logic         [ HOT_INJECT_W-1:0] hot_inject_word;
+  logic         [ HOT_INJECT_W-1:0] hot_inject_next;
+  logic         [GRAD_INJECT_W-1:0] grad_inject_word;
+  logic         [GRAD_INJECT_W-1:0] grad_inject_next;
+  logic                             idle;
+  logic                             config_open;
+  logic                             tail_bad;
 
 
   // Accept address and data separately, hold each until both are present
@@ -289,8 +315,13 @@ module fsh_cmd_regs
     wr_corrected   = wr_fire && (word_addr == REG_ECC_CORRECTED);
     wr_uncorrected = wr_fire && (word_addr == REG_ECC_UNCORRECTED);
     wr_hot_inject  = wr_fire && (word_addr == REG_HOT_INJECT);
-    for (int c = 0; c < HOT_COUNTERS; c++) begin
+    wr_grad_inject = wr_fire && (word_addr == REG_GRAD_INJECT);
+    for (int c = 0; c < HOT_BLOCK_COUNTERS; c++) begin
       wr_hot_count[c] = wr_fire && (word_addr == REG_HOT_COUNT + AXIL_ADDR_W'(4 * c));
+    end
+    wr_hot_count[HOT_CNT_UPDATED] = wr_fire && (word_addr == REG_HOT_UPDATED);
+    for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      wr_grad_count[c] = wr_fire && (word_addr == REG_GRAD_COUNT + AXIL_ADDR_W'(4 * c));
     end
   end
 
@@ -322,6 +353,19 @@ module fsh_cmd_regs
   };
   assign hot_inject_next = (hot_inject_word & ~wr_mask[HOT_INJECT_W-1:0]) |
       (wr_data[HOT_INJECT_W-1:0] & wr_mask[HOT_INJECT_W-1:0]);
+
+  // Pack the accumulator injection fields the same way
+  assign grad_inject_word = {
+    grad_inject_q.codeword,
+    grad_inject_q.two,
+    grad_arm_q,
+    1'b0,
+    grad_inject_q.bit1,
+    1'b0,
+    grad_inject_q.bit0
+  };
+  assign grad_inject_next = (grad_inject_word & ~wr_mask[GRAD_INJECT_W-1:0]) |
+      (wr_data[GRAD_INJECT_W-1:0] & wr_mask[GRAD_INJECT_W-1:0]);
 
   assign idle = (cq_regs_jobs == '0);
   assign config_open = ~ctrl_q[CTRL_ENABLE] & idle;
@@ -414,6 +458,26 @@ module fsh_cmd_regs
     end
   end
 
+  // Accumulator injection and counter clears, a new arm wins over a done pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grad_arm_q    <= 1'b0;
+      grad_inject_q <= '0;
+      grad_clear_q  <= '0;
+    end else begin
+      if (wr_grad_inject) begin
+        grad_arm_q             <= grad_inject_next[INJECT_ARM];
+        grad_inject_q.bit0     <= grad_inject_next[INJECT_BIT0+:INJECT_BIT_W];
+        grad_inject_q.bit1     <= grad_inject_next[INJECT_BIT1+:INJECT_BIT_W];
+        grad_inject_q.two      <= grad_inject_next[INJECT_TWO];
+        grad_inject_q.codeword <= grad_inject_next[GRAD_INJECT_CODEWORD+:5];
+      end else if (grad_cmd_inject_done) begin
+        grad_arm_q <= 1'b0;
+      end
+      grad_clear_q <= wr_grad_count;
+    end
+  end
+
   // Free-running cycle counter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,6 +506,7 @@ module fsh_cmd_regs
       REG_BUILD0: rd_word = {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)};
       REG_BUILD1: rd_word = {8'(MAX_JOBS), 8'(CQ_DEPTH), 16'(D_MAX)};
       REG_BUILD2: rd_word = {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)};
+      REG_BUILD3: rd_word = {4'b0, 4'(GRAD_WAYS), 8'(GRAD_SETS), 16'(GRAD_WORDS)};
       REG_CTRL: rd_word = {{(WORD_W - CTRL_W) {1'b0}}, ctrl_q};
       REG_STATUS: begin
         rd_word[STATUS_IDLE] = idle;
@@ -474,13 +539,22 @@ module fsh_cmd_regs
       REG_CYCLE_LO: rd_word = cycle_lo_q;
       REG_CYCLE_HI: rd_word = cycle_hi_latch_q;
       REG_HOT_INJECT: rd_word = WORD_W'(hot_inject_word);
+      REG_GRAD_INJECT: rd_word = WORD_W'(grad_inject_word);
+      REG_HOT_UPDATED: rd_word = WORD_W'(hot_cmd_count[HOT_CNT_UPDATED]);
       default: rd_word = '0;
     endcase
 
     // Cache counters, in register order from HOT_LOOKUPS
-    for (int c = 0; c < HOT_COUNTERS; c++) begin
+    for (int c = 0; c < HOT_BLOCK_COUNTERS; c++) begin
       if (rd_addr == REG_HOT_COUNT + AXIL_ADDR_W'(4 * c)) begin
         rd_word = WORD_W'(hot_cmd_count[c]);
+      end
+    end
+
+    // Gradient unit counters, in register order from GRAD_CONTRIB
+    for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      if (rd_addr == REG_GRAD_COUNT + AXIL_ADDR_W'(4 * c)) begin
+        rd_word = WORD_W'(grad_cmd_count[c]);
       end
     end
 
@@ -531,5 +605,9 @@ module fsh_cmd_regs
   assign cmd_hot_inject_arm = hot_arm_q;
   assign cmd_hot_inject = hot_inject_q;
   assign cmd_hot_count_clear = hot_clear_q;
+
+  assign cmd_grad_inject_arm = grad_arm_q;
+  assign cmd_grad_inject = grad_inject_q;
+  assign cmd_grad_count_clear = grad_clear_q;
 
 endmodule

@@ -6,22 +6,24 @@ module fsh_cmd_regs_chk
     parameter int RING_IDX_W = 16,
     parameter int CQ_COUNT_W = $clog2(CQ_DEPTH + 1)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    irq,
-    input logic                    s_axil_bvalid,
-    input logic                    s_axil_bready,
-    input logic [             1:0] s_axil_bresp,
-    input logic                    s_axil_rvalid,
-    input logic                    s_axil_rready,
-    input logic [ AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic [             1:0] s_axil_rresp,
-    input logic [  RING_IDX_W-1:0] ring_size_q,
-    input logic [  RING_IDX_W-1:0] ring_tail_q,
-    input logic [  CQ_COUNT_W-1:0] cq_regs_count,
-    input logic                    cq_regs_valid,
-    input logic [HOT_COUNTERS-1:0] cmd_hot_count_clear,
-    input logic                    cmd_hot_inject_arm
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     irq,
+    input logic                     s_axil_bvalid,
+    input logic                     s_axil_bready,
+    input logic [              1:0] s_axil_bresp,
+    input logic                     s_axil_rvalid,
+    input logic                     s_axil_rready,
+    input logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [              1:0] s_axil_rresp,
+    input logic [   RING_IDX_W-1:0] ring_size_q,
+    input logic [   RING_IDX_W-1:0] ring_tail_q,
+    input logic [   CQ_COUNT_W-1:0] cq_regs_count,
+    input logic                     cq_regs_valid,
+    input logic [ HOT_COUNTERS-1:0] cmd_hot_count_clear,
+    input logic                     cmd_hot_inject_arm,
+    input logic [GRAD_COUNTERS-1:0] cmd_grad_count_clear,
+    input logic                     cmd_grad_inject_arm
 );
 
   // Skip the first edge, which can come before any reset edge in simulation
@@ -33,6 +35,11 @@ module fsh_cmd_regs_chk
   assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
       (cmd_hot_count_clear == '0) && !cmd_hot_inject_arm)
   else $error("fsh_cmd_regs_chk: cache clear or injection set during reset");
+
+  a_grad_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
+      (cmd_grad_count_clear == '0) && !cmd_grad_inject_arm)
+  else $error("fsh_cmd_regs_chk: gradient clear or injection set during reset");
 
 
   default clocking cb @(posedge clk);
@@ -78,20 +85,22 @@ bind fsh_cmd_regs fsh_cmd_regs_chk #(
     .RING_IDX_W(RING_IDX_W),
     .CQ_COUNT_W(CQ_COUNT_W)
 ) u_fsh_cmd_regs_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .irq                (irq),
-    .s_axil_bvalid      (s_axil_bvalid),
-    .s_axil_bready      (s_axil_bready),
-    .s_axil_bresp       (s_axil_bresp),
-    .s_axil_rvalid      (s_axil_rvalid),
-    .s_axil_rready      (s_axil_rready),
-    .s_axil_rdata       (s_axil_rdata),
-    .s_axil_rresp       (s_axil_rresp),
-    .ring_size_q        (ring_size_q),
-    .ring_tail_q        (ring_tail_q),
-    .cq_regs_count      (cq_regs_count),
-    .cq_regs_valid      (cq_regs_valid),
-    .cmd_hot_count_clear(cmd_hot_count_clear),
-    .cmd_hot_inject_arm (cmd_hot_inject_arm)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .irq                 (irq),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .ring_size_q         (ring_size_q),
+    .ring_tail_q         (ring_tail_q),
+    .cq_regs_count       (cq_regs_count),
+    .cq_regs_valid       (cq_regs_valid),
+    .cmd_hot_count_clear (cmd_hot_count_clear),
+    .cmd_hot_inject_arm  (cmd_hot_inject_arm),
+    .cmd_grad_count_clear(cmd_grad_count_clear),
+    .cmd_grad_inject_arm (cmd_grad_inject_arm)
 );
