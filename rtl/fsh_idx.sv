@@ -37,7 +37,15 @@ module fsh_idx
     // Bag tokens
     output logic idx_rob_bag_valid,
     input  logic rob_idx_bag_ready,
-    output bag_t idx_rob_bag
+    output bag_t idx_rob_bag,
+
+    // Bag tokens and row requests of backward jobs
+    output logic    idx_grad_bag_valid,
+    input  logic    grad_idx_bag_ready,
+    output bag_t    idx_grad_bag,
+    output logic    idx_grad_row_valid,
+    input  logic    grad_idx_row_ready,
+    output rowreq_t idx_grad_row
 );
 
   localparam int LIST_SLOTS = 128;
@@ -126,6 +134,7 @@ module fsh_idx
     job_push_info.dense_first  = cmd_idx_job.dense_first;
     job_push_info.dense_bf16   = cmd_idx_job.dense_bf16;
     job_push_info.hot_lookup   = cmd_idx_job.hot_lookup;
+    job_push_info.backward     = cmd_idx_job.backward;
     job_push_info.table_half   = cmd_idx_job.table_half;
     job_push_info.dense_addr   = cmd_idx_job.dense_addr;
   end
@@ -313,16 +322,19 @@ module fsh_idx
 
   // Bag tokens
   fsh_idx_bag u_bag (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_info     (job_info_q),
-      .tok_valid    (walk_bag_tok_valid),
-      .tok_ready    (bag_walk_tok_ready),
-      .tok          (walk_bag_tok),
-      .bag_valid    (idx_rob_bag_valid),
-      .bag_ready    (rob_idx_bag_ready),
-      .bag          (idx_rob_bag),
-      .bag_rows_sent(bag_row_rows_sent)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_info      (job_info_q),
+      .tok_valid     (walk_bag_tok_valid),
+      .tok_ready     (bag_walk_tok_ready),
+      .tok           (walk_bag_tok),
+      .bag_valid     (idx_rob_bag_valid),
+      .bag_ready     (rob_idx_bag_ready),
+      .bag           (idx_rob_bag),
+      .grad_bag_valid(idx_grad_bag_valid),
+      .grad_bag_ready(grad_idx_bag_ready),
+      .grad_bag      (idx_grad_bag),
+      .bag_rows_sent (bag_row_rows_sent)
   );
 
   // Row requests
@@ -348,6 +360,9 @@ module fsh_idx
       .row_valid     (idx_issue_row_valid),
       .row_ready     (issue_idx_row_ready),
       .row           (idx_issue_row),
+      .grad_row_valid(idx_grad_row_valid),
+      .grad_row_ready(grad_idx_row_ready),
+      .grad_row      (idx_grad_row),
       .release_valid (row_release_valid),
       .release_half  (row_release_half)
   );

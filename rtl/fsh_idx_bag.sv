@@ -14,10 +14,15 @@ module fsh_idx_bag
     output logic    tok_ready,
     input  tokrec_t tok,
 
-    // Bag tokens
+    // Bag tokens of gather jobs
     output logic bag_valid,
     input  logic bag_ready,
     output bag_t bag,
+
+    // Bag tokens of backward jobs
+    output logic grad_bag_valid,
+    input  logic grad_bag_ready,
+    output bag_t grad_bag,
 
     // A token of a bag with rows has left
     output logic bag_rows_sent
@@ -35,6 +40,10 @@ module fsh_idx_bag
   logic          push_valid;
   logic          push_ready;
   bag_t          push_bag;
+  logic          out_valid;
+  logic          out_ready;
+  logic          out_backward;
+  bag_t          out_bag;
 
   assign info = job_info[tok.job];
 
@@ -95,24 +104,31 @@ module fsh_idx_bag
   end
 
   fsh_skid #(
-      .WIDTH($bits(bag_t))
+      .WIDTH($bits(bag_t) + 1)
   ) u_bag_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (push_valid),
       .in_ready (push_ready),
-      .in_data  (push_bag),
-      .out_valid(bag_valid),
-      .out_ready(bag_ready),
-      .out_data (bag)
+      .in_data  ({info.backward, push_bag}),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data ({out_backward, out_bag})
   );
+
+  // Send backward bags to the gradient unit
+  assign bag_valid = out_valid & ~out_backward;
+  assign grad_bag_valid = out_valid & out_backward;
+  assign bag = out_bag;
+  assign grad_bag = out_bag;
+  assign out_ready = out_backward ? grad_bag_ready : bag_ready;
 
   // Count tokens of bags with rows for the row stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bag_rows_sent <= 1'b0;
     end else begin
-      bag_rows_sent <= bag_valid & bag_ready & (bag.rows != '0);
+      bag_rows_sent <= out_valid & out_ready & (out_bag.rows != '0);
     end
   end
 

@@ -62,6 +62,9 @@ module fsh_idx_off
   off_state_e                    off_state_q;
   logic       [       JOB_W-1:0] off_job_q;
   logic       [      FEAT_W-1:0] off_tables_q;
+  logic       [      FEAT_W-1:0] off_width_q;
+  logic                          off_backward_q;
+  logic       [     TABLE_W-1:0] off_first_table_q;
   logic                          off_wide_q;
   logic                          off_half_q;
   logic       [    SAMPLE_W-1:0] off_batch_q;
@@ -100,6 +103,9 @@ module fsh_idx_off
   logic                          alloc_fire;
   logic                          issue_fire;
   logic                          issue_last_table;
+  logic                          issue_last_block;
+  logic                          table_last_block;
+  logic                          job_last_table;
   logic                          creq_credit;
   logic       [    SAMPLE_W-1:0] block_first_sample;
   logic       [    SAMPLE_W-1:0] block_rest;
@@ -123,16 +129,20 @@ module fsh_idx_off
     end
   end
 
-  // Describe the sample block of this beat block
+  // Describe the sample block of this beat block. A backward job walks its
+  // tables one after the other, each as a job of one table.
   assign block_has_samples = (off_block_q < off_sblocks_q);
+  assign table_last_block = (off_block_q + BLOCK_W'(1) == off_sblocks_q);
+  assign job_last_table = ~off_backward_q | (FEAT_W'(off_first_table_q) + FEAT_W'(1) == off_tables_q);
   assign block_first_sample = off_wide_q ? SAMPLE_W'({off_block_q, 3'b000}) :
       SAMPLE_W'({off_block_q, 4'b0000});
   assign block_rest = off_batch_q - block_first_sample;
 
   always_comb begin
-    off_blk_push.job   = off_job_q;
-    off_blk_push.block = off_block_q;
-    off_blk_push.base  = off_alloc_ptr_q;
+    off_blk_push.job     = off_job_q;
+    off_blk_push.feature = off_backward_q ? FEAT_W'(off_first_table_q) + FEAT_W'(1) : '0;
+    off_blk_push.block   = off_block_q;
+    off_blk_push.base    = off_alloc_ptr_q;
     if (off_wide_q) begin
       off_blk_push.samples = (block_rest >= SAMPLE_W'(8)) ? BLOCK_SAMPLES_W'(8) :
           BLOCK_SAMPLES_W'(block_rest);
@@ -142,13 +152,13 @@ module fsh_idx_off
           BLOCK_SAMPLES_W'(block_rest);
       off_blk_push.straddle = (block_rest >= SAMPLE_W'(16));
     end
-    off_blk_push.last = (off_block_q + BLOCK_W'(1) == off_sblocks_q);
-    off_blk_push.next_extra = off_blk_push.last & (off_blocks_q != off_sblocks_q);
+    off_blk_push.last = table_last_block & job_last_table;
+    off_blk_push.next_extra = table_last_block & (off_blocks_q != off_sblocks_q);
   end
 
-  // Reserve a block of ring entries, one for every table
+  // Reserve a block of ring entries, one for every table of the block
   assign alloc_fire = (off_state_q == OFF_ALLOC) &
-      (off_free_q >= OFF_FREE_W'(off_tables_q)) &
+      (off_free_q >= OFF_FREE_W'(off_width_q)) &
       (~block_has_samples | off_blk_push_ready);
 
   // Pick the lowest free tag
@@ -167,13 +177,14 @@ module fsh_idx_off
   assign creq_credit = (off_creq_level + CREQ_LEVEL_W'(off_issue_q1)) <
       CREQ_LEVEL_W'(CREQ_FIFO_DEPTH);
   assign issue_fire = (off_state_q == OFF_ISSUE) & off_tag_free & creq_credit;
-  assign issue_last_table = (off_table_q + FEAT_W'(1) == off_tables_q);
+  assign issue_last_table = (off_table_q + FEAT_W'(1) == off_width_q);
+  assign issue_last_block = (off_block_q + BLOCK_W'(1) == off_blocks_q);
 
   // Ring entries freed by the walker, always in ring order
   always_comb begin
     off_free_d = off_free_q + ring_free_count;
     if (alloc_fire) begin
-      off_free_d = off_free_d - OFF_FREE_W'(off_tables_q);
+      off_free_d = off_free_d - OFF_FREE_W'(off_width_q);
     end
   end
 
@@ -196,12 +207,12 @@ module fsh_idx_off
         OFF_ALLOC: begin
           if (alloc_fire) begin
             off_state_q     <= OFF_ISSUE;
-            off_alloc_ptr_q <= off_alloc_ptr_q + OFF_RING_W'(off_tables_q);
+            off_alloc_ptr_q <= off_alloc_ptr_q + OFF_RING_W'(off_width_q);
           end
         end
         OFF_ISSUE: begin
           if (issue_fire && issue_last_table) begin
-            off_state_q <= (off_block_q + BLOCK_W'(1) == off_blocks_q) ? OFF_IDLE : OFF_ALLOC;
+            off_state_q <= (issue_last_block && job_last_table) ? OFF_IDLE : OFF_ALLOC;
           end
         end
         default: begin
@@ -213,14 +224,17 @@ module fsh_idx_off
 
   always_ff @(posedge clk) begin
     if (job_start) begin
-      off_job_q     <= job_slot;
-      off_tables_q  <= start_info.last_feature;
-      off_wide_q    <= start_info.idx64;
-      off_half_q    <= start_info.table_half;
-      off_batch_q   <= start_info.batch;
-      off_blocks_q  <= start_blocks;
-      off_sblocks_q <= start_sblocks;
-      off_block_q   <= '0;
+      off_job_q         <= job_slot;
+      off_tables_q      <= start_info.last_feature;
+      off_width_q       <= start_info.backward ? FEAT_W'(1) : start_info.last_feature;
+      off_backward_q    <= start_info.backward;
+      off_first_table_q <= '0;
+      off_wide_q        <= start_info.idx64;
+      off_half_q        <= start_info.table_half;
+      off_batch_q       <= start_info.batch;
+      off_blocks_q      <= start_blocks;
+      off_sblocks_q     <= start_sblocks;
+      off_block_q       <= '0;
     end
     if (alloc_fire) begin
       off_base_q  <= off_alloc_ptr_q;
@@ -228,7 +242,10 @@ module fsh_idx_off
     end
     if (issue_fire) begin
       off_table_q <= off_table_q + FEAT_W'(1);
-      if (issue_last_table) begin
+      if (issue_last_table && issue_last_block) begin
+        off_block_q       <= '0;
+        off_first_table_q <= off_first_table_q + TABLE_W'(off_backward_q);
+      end else if (issue_last_table) begin
         off_block_q <= off_block_q + BLOCK_W'(1);
       end
     end
@@ -245,7 +262,7 @@ module fsh_idx_off
       .wr_addr({table_half, table_index}),
       .wr_data(table_offset_addr),
       .rd_en  (issue_fire),
-      .rd_addr(TABLE_RAM_W'({off_half_q, off_table_q[TABLE_W-1:0]})),
+      .rd_addr(TABLE_RAM_W'({off_half_q, off_table_q[TABLE_W-1:0] | off_first_table_q})),
       .rd_data(off_table_addr)
   );
 

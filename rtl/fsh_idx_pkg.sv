@@ -39,6 +39,7 @@ package fsh_idx_pkg;
     logic                dense_first;
     logic                dense_bf16;
     logic                hot_lookup;
+    logic                backward;
     logic                table_half;
     logic [ADDR_W-1:0]   dense_addr;
   } jinfo_t;
@@ -57,9 +58,13 @@ package fsh_idx_pkg;
     fmt_e              fmt;
   } rtable_t;
 
-  // Sample block, offset fetch to walker
+  // Sample block, offset fetch to walker. A block of a backward job holds the
+  // offsets of one table (feature), a gather block those of every table.
+  // next_extra marks a table's last sample block that is followed by a block
+  // holding only offset B, and last marks the job's last block.
   typedef struct packed {
     logic [JOB_W-1:0]           job;
+    logic [FEAT_W-1:0]          feature;
     logic [BLOCK_W-1:0]         block;
     logic [OFF_RING_W-1:0]      base;
     logic [BLOCK_SAMPLES_W-1:0] samples;
@@ -98,6 +103,7 @@ package fsh_idx_pkg;
     logic [DIM_W-1:0]     dim;
     logic                 weighted;
     logic                 dense_bf16;
+    logic                 backward;
   } rowrec_t;
 
   // Position range of one bag, walker to list fetch

@@ -31,10 +31,15 @@ module fsh_idx_row
     // A token of a bag with rows has left
     input logic bag_rows_sent,
 
-    // Row requests
+    // Row requests of gather jobs
     output logic    row_valid,
     input  logic    row_ready,
     output rowreq_t row,
+
+    // Row requests of backward jobs
+    output logic    grad_row_valid,
+    input  logic    grad_row_ready,
+    output rowreq_t grad_row,
 
     // Table RAM half released after the last row of a job
     output logic release_valid,
@@ -75,6 +80,7 @@ module fsh_idx_row
   logic    [         DIM_W-1:0] row_dim_q1;
   logic                         row_hot_q1;
   logic    [        ADDR_W-1:0] row_dense_addr_q1;
+  logic                         row_backward_q1;
 
   // Stage 2, row offset
   logic                         row_valid_q2;
@@ -86,6 +92,7 @@ module fsh_idx_row
   fmt_e                         row_fmt_q2;
   logic    [         DIM_W-1:0] row_dim_q2;
   logic                         row_hot_q2;
+  logic                         row_backward_q2;
 
   // Stage 3, address
   logic                         row_valid_q3;
@@ -97,6 +104,7 @@ module fsh_idx_row
   fmt_e                         row_fmt_q3;
   logic    [         DIM_W-1:0] row_dim_q3;
   logic                         row_hot_q3;
+  logic                         row_backward_q3;
 
   // Stage 4, beats
   logic                         row_valid_q4;
@@ -107,6 +115,7 @@ module fsh_idx_row
   fmt_e                         row_fmt_q4;
   logic    [         DIM_W-1:0] row_dim_q4;
   logic                         row_hot_q4;
+  logic                         row_backward_q4;
 
   logic                         cur_table;
   logic                         cur_dense;
@@ -134,6 +143,10 @@ module fsh_idx_row
   logic    [        SPAN_W-1:0] row_end;
   logic    [        SPAN_W-1:0] scale_offset;
   rowreq_t                      row_push;
+  logic                         out_valid;
+  logic                         out_ready;
+  logic                         out_backward;
+  rowreq_t                      out_row;
 
   // Current record
   assign cur_table = cur_valid_q & (cur_rec_q.kind == REC_TABLE);
@@ -254,6 +267,7 @@ module fsh_idx_row
       row_dim_q1        <= cur_rec_q.dim;
       row_hot_q1        <= cur_table && job_hot_lookup[cur_rec_q.job];
       row_dense_addr_q1 <= dense_addr;
+      row_backward_q1   <= cur_rec_q.backward;
       if (cur_dense) begin
         row_table_q1.fmt <= cur_rec_q.dense_bf16 ? FMT_BF16 : FMT_FP32;
       end
@@ -292,6 +306,7 @@ module fsh_idx_row
       row_fmt_q2    <= row_table_q1.fmt;
       row_dim_q2    <= row_dim_q1;
       row_hot_q2    <= row_hot_q1;
+      row_backward_q2 <= row_backward_q1;
     end
   end
 
@@ -301,14 +316,15 @@ module fsh_idx_row
   // Stage 3
   always_ff @(posedge clk) begin
     if (row_valid_q2) begin
-      row_product_q3 <= PRODUCT_W'(row_index_q2) * PRODUCT_W'(pitch_units);
-      row_poison_q3  <= row_poison_q2;
-      row_err_q3     <= row_err_q2;
-      row_weight_q3  <= row_weight_q2;
-      row_base_q3    <= row_base_q2;
-      row_fmt_q3     <= row_fmt_q2;
-      row_dim_q3     <= row_dim_q2;
-      row_hot_q3     <= row_hot_q2;
+      row_product_q3  <= PRODUCT_W'(row_index_q2) * PRODUCT_W'(pitch_units);
+      row_poison_q3   <= row_poison_q2;
+      row_err_q3      <= row_err_q2;
+      row_weight_q3   <= row_weight_q2;
+      row_base_q3     <= row_base_q2;
+      row_fmt_q3      <= row_fmt_q2;
+      row_dim_q3      <= row_dim_q2;
+      row_hot_q3      <= row_hot_q2;
+      row_backward_q3 <= row_backward_q2;
     end
   end
 
@@ -322,6 +338,7 @@ module fsh_idx_row
       row_fmt_q4    <= row_fmt_q3;
       row_dim_q4    <= row_dim_q3;
       row_hot_q4    <= row_hot_q3;
+      row_backward_q4 <= row_backward_q3;
     end
   end
 
@@ -351,18 +368,25 @@ module fsh_idx_row
   end
 
   fsh_fifo #(
-      .WIDTH($bits(rowreq_t)),
+      .WIDTH($bits(rowreq_t) + 1),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(row_valid_q4),
       .push_ready(),
-      .push_data (row_push),
-      .pop_valid (row_valid),
-      .pop_ready (row_ready),
-      .pop_data  (row),
+      .push_data ({row_backward_q4, row_push}),
+      .pop_valid (out_valid),
+      .pop_ready (out_ready),
+      .pop_data  ({out_backward, out_row}),
       .level     (out_level)
   );
+
+  // Send backward rows to the gradient unit
+  assign row_valid = out_valid & ~out_backward;
+  assign grad_row_valid = out_valid & out_backward;
+  assign row = out_row;
+  assign grad_row = out_row;
+  assign out_ready = out_backward ? grad_row_ready : row_ready;
 
 endmodule

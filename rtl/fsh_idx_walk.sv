@@ -116,8 +116,10 @@ module fsh_idx_walk
   logic                         rec_credit_ok;
   logic                         dense_step;
   logic    [       TABLE_W-1:0] step_table;
+  logic    [       TABLE_W-1:0] step_entry;
+  logic    [        FEAT_W-1:0] block_width;
   logic                         last_offset;
-  logic                         last_feature;
+  logic                         last_step;
   logic                         step_straddle;
   logic    [    OFF_RING_W-1:0] slot_low;
   logic    [    OFF_RING_W-1:0] slot_high;
@@ -139,6 +141,7 @@ module fsh_idx_walk
   logic                         bag_read_err;
   logic                         bag_poison;
   logic                         bag_has_rows;
+  logic                         job_first;
   logic    [       TABLE_W-1:0] bag_table;
   tokrec_t                      tok_push;
   rowrec_t                      rec_push;
@@ -160,16 +163,18 @@ module fsh_idx_walk
       (RANGE_LEVEL_W'(irange_level) + RANGE_LEVEL_W'(in_flight) < RANGE_LEVEL_W'(RANGE_DEPTH)) &&
       (RANGE_LEVEL_W'(wrange_level) + RANGE_LEVEL_W'(in_flight) < RANGE_LEVEL_W'(RANGE_DEPTH));
 
-  // Current step, feature 0 is the dense vector
+  // Current step, feature 0 is the dense vector. A backward block holds one
+  // table and takes one step per sample.
   assign dense_step = (walk_feature_q == '0);
   assign step_table = TABLE_W'(walk_feature_q - FEAT_W'(1));
+  assign step_entry = walk_info.backward ? '0 : step_table;
+  assign block_width = walk_info.backward ? FEAT_W'(1) : walk_info.last_feature;
   assign last_offset = (BLOCK_SAMPLES_W'(walk_offset_q) + BLOCK_SAMPLES_W'(1) ==
       walk_blk_q.samples);
-  assign last_feature = (walk_feature_q == walk_info.last_feature);
+  assign last_step = walk_info.backward | (walk_feature_q == walk_info.last_feature);
   assign step_straddle = last_offset & walk_blk_q.straddle;
-  assign slot_low = walk_blk_q.base + OFF_RING_W'(step_table);
-  assign slot_high = walk_blk_q.base + OFF_RING_W'(walk_info.last_feature) +
-      OFF_RING_W'(step_table);
+  assign slot_low = walk_blk_q.base + OFF_RING_W'(step_entry);
+  assign slot_high = walk_blk_q.base + OFF_RING_W'(block_width) + OFF_RING_W'(step_entry);
   assign step_sample = walk_info.idx64 ? SAMPLE_W'({walk_blk_q.block, walk_offset_q[2:0]}) :
       SAMPLE_W'({walk_blk_q.block, walk_offset_q});
 
@@ -179,7 +184,7 @@ module fsh_idx_walk
 
   assign step_fire = walk_blk_valid_q & ~walk_end_q & ring_ready & credit_ok;
   assign end_fire = walk_blk_valid_q & walk_end_q & rec_credit_ok;
-  assign block_done = step_fire & last_feature & last_offset;
+  assign block_done = step_fire & last_step & last_offset;
   assign blk_load = ~walk_blk_valid_q | (block_done & ~walk_blk_q.last) | end_fire;
   assign blk_ready = blk_load;
 
@@ -195,10 +200,13 @@ module fsh_idx_walk
   assign ring_retire_slot[0] = slot_low;
   assign ring_retire_slot[1] = slot_high;
 
-  // Count the extra block free only after the last block, so entries free in ring order
+  // Count the extra block free only after the last block, so entries free in ring order. The
+  // extra entry of a backward block directly follows its only entry and frees with it.
   always_comb begin
     ring_free_count = OFF_FREE_W'(ring_retire_valid[0]);
-    if (end_fire && walk_blk_q.next_extra) begin
+    if (walk_info.backward) begin
+      ring_free_count = OFF_FREE_W'(ring_retire_valid[0]) + OFF_FREE_W'(ring_retire_valid[1]);
+    end else if (end_fire && walk_blk_q.next_extra) begin
       ring_free_count = OFF_FREE_W'(walk_info.last_feature);
     end
   end
@@ -230,10 +238,10 @@ module fsh_idx_walk
     if (blk_load && blk_valid) begin
       walk_blk_q     <= blk;
       walk_offset_q  <= '0;
-      walk_feature_q <= '0;
+      walk_feature_q <= blk.feature;
     end else if (step_fire) begin
-      if (last_feature) begin
-        walk_feature_q <= '0;
+      if (last_step) begin
+        walk_feature_q <= walk_blk_q.feature;
         walk_offset_q  <= walk_offset_q + BLOCK_OFFSET_W'(1);
       end else begin
         walk_feature_q <= walk_feature_q + FEAT_W'(1);
@@ -352,20 +360,25 @@ module fsh_idx_walk
     rec_push.dim         = info_q2.dim;
     rec_push.weighted    = ~walk_dense_q2 & (info_q2.mode == MODE_WSUM);
     rec_push.dense_bf16  = info_q2.dense_bf16;
+    rec_push.backward    = info_q2.backward;
   end
 
   assign bag_table = TABLE_W'(walk_feature_q2 - FEAT_W'(1));
 
+  // The first bag of a backward job is a table bag, which starts the job's ranges itself
+  assign job_first = (walk_sample_q2 == '0) &
+      (walk_feature_q2 == (info_q2.backward ? FEAT_W'(1) : FEAT_W'(0)));
+
   always_comb begin
-    irange_push.first = walk_ifirst_q;
-    irange_push.chain = walk_chain_q[bag_table];
+    irange_push.first = walk_ifirst_q | job_first;
+    irange_push.chain = walk_chain_q[bag_table] & ~job_first;
     irange_push.table_index = bag_table;
     irange_push.base = walk_table_q2.index_addr;
     irange_push.start = walk_low_q2;
     irange_push.len = bag_len;
     irange_push.wide = walk_wide_q2;
-    wrange_push.first = walk_wfirst_q;
-    wrange_push.chain = walk_chain_q[bag_table];
+    wrange_push.first = walk_wfirst_q | job_first;
+    wrange_push.chain = walk_chain_q[bag_table] & ~job_first;
     wrange_push.table_index = bag_table;
     wrange_push.base = walk_table_q2.weight_addr;
     wrange_push.start = walk_low_q2;
@@ -383,9 +396,9 @@ module fsh_idx_walk
     if (!rst_n) begin
       walk_ifirst_q <= 1'b0;
       walk_wfirst_q <= 1'b0;
-    end else if (walk_valid_q2 && !walk_end_q2 && walk_dense_q2 && (walk_sample_q2 == '0)) begin
-      walk_ifirst_q <= 1'b1;
-      walk_wfirst_q <= 1'b1;
+    end else if (walk_valid_q2 && !walk_end_q2 && job_first) begin
+      walk_ifirst_q <= ~irange_push_valid;
+      walk_wfirst_q <= ~wrange_push_valid;
     end else begin
       if (irange_push_valid) begin
         walk_ifirst_q <= 1'b0;
@@ -401,8 +414,11 @@ module fsh_idx_walk
     if (!rst_n) begin
       walk_chain_q <= '0;
     end else if (walk_valid_q2 && !walk_end_q2) begin
-      if (walk_dense_q2 && (walk_sample_q2 == '0)) begin
+      if (job_first) begin
         walk_chain_q <= '0;
+        if (!walk_dense_q2 && bag_has_rows) begin
+          walk_chain_q[bag_table] <= 1'b1;
+        end
       end else if (!walk_dense_q2 && bag_poison) begin
         walk_chain_q[bag_table] <= 1'b0;
       end else if (!walk_dense_q2 && bag_has_rows) begin

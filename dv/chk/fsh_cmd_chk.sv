@@ -26,6 +26,9 @@ module fsh_cmd_chk
     input logic                     cmd_ow_job_valid,
     input logic                     ow_cmd_job_ready,
     input job_t                     cmd_ow_job,
+    input logic                     cmd_grad_job_valid,
+    input logic                     grad_cmd_job_ready,
+    input job_t                     cmd_grad_job,
     input logic                     ow_cmd_end_valid,
     input jend_t                    ow_cmd_end,
     input logic    [           1:0] cmd_spad_ecc_clear,
@@ -84,7 +87,7 @@ module fsh_cmd_chk
       !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready &&
       !s_axil_rvalid && !cmd_issue_creq_valid && !cmd_idx_job_valid && !cmd_idx_table_we &&
       !cmd_ow_job_valid && !irq && (cmd_spad_ecc_clear == '0) && !cmd_hot_job_valid &&
-      !cmd_hot_creq_ready)
+      !cmd_hot_creq_ready && !cmd_grad_job_valid)
   else $error("fsh_cmd_chk: valid, ready or pulse output set during reset");
 
   // Expected slot of the next job end
@@ -158,6 +161,23 @@ module fsh_cmd_chk
       cmd_ow_job
   ))
   else $error("fsh_cmd_chk: output writer job token changed while stalled");
+
+  a_grad_job_hold :
+  assert property (cmd_grad_job_valid && !grad_cmd_job_ready |=> cmd_grad_job_valid && $stable(
+      cmd_grad_job
+  ))
+  else $error("fsh_cmd_chk: gradient unit job token changed while stalled");
+
+  // Backward jobs reach the gradient unit and the index fetch alone
+  a_grad_job_accepted :
+  assert property (cmd_grad_job_valid |-> cmd_grad_job.backward && !cmd_grad_job.rejected &&
+      (cmd_grad_job.err == ERR_NONE))
+  else $error("fsh_cmd_chk: gradient unit job token not an accepted backward job");
+
+  a_backward_alone :
+  assert property (cmd_idx_job_valid && cmd_idx_job.backward |->
+      (jobs_q == JOB_CNT_W'(1)) && fetch_barrier_q)
+  else $error("fsh_cmd_chk: backward job sent with %0d jobs in flight", jobs_q);
 
   // Control read shape
   a_creq_shape :
@@ -359,6 +379,9 @@ bind fsh_cmd fsh_cmd_chk u_fsh_cmd_chk (
     .cmd_ow_job_valid      (cmd_ow_job_valid),
     .ow_cmd_job_ready      (ow_cmd_job_ready),
     .cmd_ow_job            (cmd_ow_job),
+    .cmd_grad_job_valid    (cmd_grad_job_valid),
+    .grad_cmd_job_ready    (grad_cmd_job_ready),
+    .cmd_grad_job          (cmd_grad_job),
     .ow_cmd_end_valid      (ow_cmd_end_valid),
     .ow_cmd_end            (ow_cmd_end),
     .cmd_spad_ecc_clear    (cmd_spad_ecc_clear),

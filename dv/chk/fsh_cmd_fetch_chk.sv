@@ -28,6 +28,7 @@ module fsh_cmd_fetch_chk
     input logic [           1:0] half_busy_q,
     input logic                  ow_push_ready,
     input logic                  idx_push_ready,
+    input logic                  grad_push_ready,
     input logic                  job_rejected,
     input logic                  barrier_q
 );
@@ -76,7 +77,8 @@ module fsh_cmd_fetch_chk
 
   // Token queues always have room, because space is reserved per job
   a_token_room :
-  assert property (ld_state_q == LD_TOKEN |-> ow_push_ready && (job_rejected || idx_push_ready))
+  assert property (ld_state_q == LD_TOKEN |-> ow_push_ready &&
+      (job_rejected || (idx_push_ready && grad_push_ready)))
   else $error("fsh_cmd_fetch_chk: job token queue full");
 
 endmodule
@@ -107,6 +109,7 @@ bind fsh_cmd_fetch fsh_cmd_fetch_chk #(
     .half_busy_q         (half_busy_q),
     .ow_push_ready       (ow_push_ready),
     .idx_push_ready      (idx_push_ready),
+    .grad_push_ready     (grad_push_ready),
     .job_rejected        (job_err != ERR_NONE),
     .barrier_q           (barrier_q)
 );

@@ -22,6 +22,12 @@ module fsh_idx_chk
     input logic          idx_rob_bag_valid,
     input logic          rob_idx_bag_ready,
     input bag_t          idx_rob_bag,
+    input logic          idx_grad_bag_valid,
+    input logic          grad_idx_bag_ready,
+    input bag_t          idx_grad_bag,
+    input logic          idx_grad_row_valid,
+    input logic          grad_idx_row_ready,
+    input rowreq_t       idx_grad_row,
     input logic          walk_bag_valid,
     input logic          walk_low_err,
     input logic          walk_high_err,
@@ -41,7 +47,7 @@ module fsh_idx_chk
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
       !idx_cmd_job_ready && (idx_issue_creq_valid == '0) && !idx_issue_row_valid &&
-      !idx_rob_bag_valid)
+      !idx_rob_bag_valid && !idx_grad_bag_valid && !idx_grad_row_valid)
   else $error("fsh_idx_chk: valid or ready set during reset");
 
   default clocking cb @(posedge clk);
@@ -182,6 +188,63 @@ module fsh_idx_chk
       !idx_rob_bag.poison)
   else $error("fsh_idx_chk: dense bag with %0d rows", idx_rob_bag.rows);
 
+  // Backward outputs
+  a_grad_row_hold :
+  assert property (idx_grad_row_valid && !grad_idx_row_ready |=> idx_grad_row_valid && $stable(
+      idx_grad_row
+  ))
+  else $error("fsh_idx_chk: backward row request changed while stalled");
+
+  a_grad_bag_hold :
+  assert property (idx_grad_bag_valid && !grad_idx_bag_ready |=> idx_grad_bag_valid && $stable(
+      idx_grad_bag
+  ))
+  else $error("fsh_idx_chk: backward bag token changed while stalled");
+
+  a_grad_row_shape :
+  assert property (idx_grad_row_valid |->
+      (idx_grad_row.addr[BEAT_OFFSET_W-1:0] == '0) && (idx_grad_row.fmt == FMT_FP32) &&
+      (idx_grad_row.beats == ROW_BEATS_W'(idx_grad_row.dim) + ROW_BEATS_W'(1)) &&
+      !idx_grad_row.sb_en && !idx_grad_row.hot_lookup)
+  else
+    $error(
+        "fsh_idx_chk: backward row request of %0d beats at %h",
+        idx_grad_row.beats,
+        idx_grad_row.addr
+    );
+
+  a_grad_row_poison :
+  assert property (idx_grad_row_valid |->
+      idx_grad_row.poison ?
+      ((idx_grad_row.err == ERR_IDX_RANGE) || (idx_grad_row.err == ERR_RD)) :
+      (idx_grad_row.err == ERR_NONE))
+  else
+    $error(
+        "fsh_idx_chk: backward row poison %0d with error %0d", idx_grad_row.poison, idx_grad_row.err
+    );
+
+  a_grad_bag_fields :
+  assert property (idx_grad_bag_valid |->
+      (idx_grad_bag.feature != '0) && (idx_grad_bag.feature <= idx_grad_bag.meta.last_feature) &&
+      (idx_grad_bag.fmt == FMT_FP32) && (idx_grad_bag.meta.serial == '0) &&
+      (idx_grad_bag.poison ? ((idx_grad_bag.rows == '0) &&
+      ((idx_grad_bag.err == ERR_OFFSET) || (idx_grad_bag.err == ERR_RD))) :
+      (idx_grad_bag.err == ERR_NONE)))
+  else
+    $error(
+        "fsh_idx_chk: backward bag feature %0d of %0d, poison %0d, error %0d",
+        idx_grad_bag.feature,
+        idx_grad_bag.meta.last_feature,
+        idx_grad_bag.poison,
+        idx_grad_bag.err
+    );
+
+  // Gather and backward jobs never share the unit
+  a_one_kind :
+  assert property (!((idx_grad_bag_valid || idx_grad_row_valid) &&
+                     (idx_rob_bag_valid || idx_issue_row_valid)))
+  else $error("fsh_idx_chk: gather and backward outputs valid together");
+
   // Jobs come only for a free half, and never rejected
   a_job_half :
   assert property (cmd_idx_job_valid && idx_cmd_job_ready |->
@@ -218,6 +281,10 @@ module fsh_idx_chk
   c_idx_offset_rd_err :
   cover property (walk_bag_valid && (walk_low_err || walk_high_err));
 
+  c_idx_grad_empty_bag :
+  cover property (idx_grad_bag_valid && grad_idx_bag_ready && idx_grad_bag.rows == '0 &&
+                  !idx_grad_bag.poison);
+
   c_idx_empty_bag :
   cover property (idx_rob_bag_valid && rob_idx_bag_ready && idx_rob_bag.rows == '0 &&
                   !idx_rob_bag.poison);
@@ -244,6 +311,12 @@ bind fsh_idx fsh_idx_chk u_fsh_idx_chk (
     .idx_rob_bag_valid   (idx_rob_bag_valid),
     .rob_idx_bag_ready   (rob_idx_bag_ready),
     .idx_rob_bag         (idx_rob_bag),
+    .idx_grad_bag_valid  (idx_grad_bag_valid),
+    .grad_idx_bag_ready  (grad_idx_bag_ready),
+    .idx_grad_bag        (idx_grad_bag),
+    .idx_grad_row_valid  (idx_grad_row_valid),
+    .grad_idx_row_ready  (grad_idx_row_ready),
+    .idx_grad_row        (idx_grad_row),
     .walk_bag_valid      (u_walk.tok_push_valid && !u_walk.walk_dense_q2),
     .walk_low_err        (u_walk.walk_err_low_q2),
     .walk_high_err       (u_walk.walk_err_high_q2),
