@@ -3,8 +3,10 @@
 
 Builds jobs, the control-read memory image and the error beats of one test
 suite, and predicts the bag token stream and the row request stream from the
-interface specification (sections Jobs and memory layout, Bags, Rows, Errors
-and Numerics). The testbench replays the jobs and compares both streams.
+interface specification (sections Jobs and memory layout, Bags, Rows, Errors,
+Numerics and Backward scatter-add). The testbench replays the jobs and
+compares both streams. Bags and rows of backward jobs are marked, because the
+index fetch sends them to the gradient unit.
 """
 
 import argparse
@@ -153,6 +155,11 @@ def make_job(rng, mem, cfg):
     job.out_bf16 = rng.randrange(2)
     job.dense_first = rng.randrange(2)
     job.dense_bf16 = cfg.get("dense_bf16", rng.randrange(2))
+    job.backward = cfg.get("backward", 0)
+    if job.backward:
+        # The command processor clears the fields a backward job ignores
+        job.out_bf16 = 0
+        job.dense_first = 0
     job.dense_addr = rng.randrange(0, 1 << 40, 64)
     job.out_addr = rng.randrange(0, 1 << 40, 64)
     job.overlap = cfg.get("overlap", 0)
@@ -163,6 +170,8 @@ def make_job(rng, mem, cfg):
         table.fmt = cfg.get("fmt", rng.randrange(FORMATS))
         if "fmts" in cfg:
             table.fmt = cfg["fmts"][t % len(cfg["fmts"])]
+        if job.backward:
+            table.fmt = FMT_FP32
         rows_kind = rng.random()
         if rows_kind < 0.05:
             table.rows = 0
@@ -226,77 +235,98 @@ def beats_spanned(addr, size):
 
 
 def predict(job, mem, bags, rows):
-    """Append the bag tokens and row requests of one job."""
+    """Append the bag tokens and row requests of one job.
+
+    A gather job walks samples in order and, within a sample, the dense vector
+    and then tables 1 to T. A backward job has no dense bag and walks the
+    tables in order, each over all samples.
+    """
     dim = job.dim
-    width = 8 if job.wide else 4
-    sign_mask = 1 << 63 if job.wide else 1 << 31
-    full = (1 << 64) if job.wide else (1 << 32)
-    last_feature = job.tables
     dense_size = 2 if job.dense_bf16 else 4
 
-    def signed(value):
-        value &= full - 1
-        return value - full if value & sign_mask else value
+    def common(s):
+        return dict(job=job.slot, sample=s, last_sample=int(s == job.batch - 1),
+                    last_feature=job.tables, dim=dim // 16 - 1, out_bf16=job.out_bf16,
+                    dense_first=job.dense_first, port=job.backward)
+
+    if job.backward:
+        for t in range(job.tables):
+            for s in range(job.batch):
+                predict_table_bag(job, mem, bags, rows, common(s), s, t)
+        return
 
     for s in range(job.batch):
-        common = dict(job=job.slot, sample=s, last_sample=int(s == job.batch - 1),
-                      last_feature=last_feature, dim=dim // 16 - 1, out_bf16=job.out_bf16,
-                      dense_first=job.dense_first)
         # Dense vector
         bag_index = len(bags)
-        bags.append(dict(common, feature=0, fmt=FMT_BF16 if job.dense_bf16 else FMT_FP32,
+        bags.append(dict(common(s), feature=0, fmt=FMT_BF16 if job.dense_bf16 else FMT_FP32,
                          mode=MODE_SUM, rows=1, recip=FP32_ONE, poison=0, err=ERR_NONE))
         addr = job.dense_addr + s * dim * dense_size
         rows.append(dict(bag=bag_index, last_of_bag=1, addr=addr,
                          fmt=FMT_BF16 if job.dense_bf16 else FMT_FP32, dim=dim // 16 - 1,
                          hot_lookup=0,
                          beats=beats_spanned(addr, dim * dense_size), poison=0, err=0,
-                         weight=FP32_ONE, sb_en=0, sb_beat=0, sb_word=0))
-        for t, table in enumerate(job.table_list):
-            lo = signed(table.offsets[s])
-            hi = signed(table.offsets[s + 1])
-            lo_fail = mem.failed(table.offset_addr + s * width)
-            hi_fail = mem.failed(table.offset_addr + (s + 1) * width)
-            lo_bad = lo < 0 or lo >= (1 << 32)
-            hi_bad = hi < 0 or hi >= (1 << 32)
-            offset_err = ((not lo_fail and lo_bad) or (not hi_fail and hi_bad)
-                          or (not lo_fail and not hi_fail and hi < lo))
-            bag = dict(common, feature=t + 1, fmt=table.fmt, mode=job.mode)
-            if offset_err or lo_fail or hi_fail:
-                bag.update(rows=0, recip=FP32_ONE, poison=1,
-                           err=ERR_OFFSET if offset_err else ERR_RD)
-                bags.append(bag)
-                continue
-            length = hi - lo
-            recip = recip_bits(length) if (job.mode == MODE_MEAN and length >= 1) else FP32_ONE
-            bag.update(rows=length, recip=recip, poison=0, err=ERR_NONE)
-            bag_index = len(bags)
-            bags.append(bag)
-            for k, position in enumerate(range(lo, hi)):
-                index_fail = mem.failed(table.index_addr + position * width)
-                weight_fail = (job.mode == MODE_WSUM
-                               and mem.failed(table.weight_addr + position * 4))
-                index = signed(table.indices[position])
-                poison, err = 0, ERR_NONE
-                if index_fail:
-                    poison, err = 1, ERR_RD
-                elif index < 0 or index >= table.rows:
-                    poison, err = 1, ERR_IDX_RANGE
-                elif weight_fail:
-                    poison, err = 1, ERR_RD
-                row_index = 0 if poison else index
-                addr = table.base + row_index * pitch(table.fmt, dim)
-                weight = table.weights[position] if (job.mode == MODE_WSUM and not poison) \
-                    else FP32_ONE
-                has_scale = quantized(table.fmt)
-                scale = (addr % BEAT) + payload(table.fmt, dim)
-                rows.append(dict(bag=bag_index, last_of_bag=int(k == length - 1), addr=addr,
-                                 fmt=table.fmt, dim=dim // 16 - 1, hot_lookup=job.hot_lookup,
-                                 beats=beats_spanned(addr, row_size(table.fmt, dim)),
-                                 poison=poison, err=err, weight=weight,
-                                 sb_en=int(has_scale),
-                                 sb_beat=scale // BEAT if has_scale else 0,
-                                 sb_word=(scale % BEAT) // 8 if has_scale else 0))
+                         weight=FP32_ONE, sb_en=0, sb_beat=0, sb_word=0, port=0))
+        for t in range(job.tables):
+            predict_table_bag(job, mem, bags, rows, common(s), s, t)
+
+
+def predict_table_bag(job, mem, bags, rows, common, s, t):
+    """Append the bag token of table t, sample s, and its row requests."""
+    dim = job.dim
+    width = 8 if job.wide else 4
+    sign_mask = 1 << 63 if job.wide else 1 << 31
+    full = (1 << 64) if job.wide else (1 << 32)
+    table = job.table_list[t]
+
+    def signed(value):
+        value &= full - 1
+        return value - full if value & sign_mask else value
+
+    lo = signed(table.offsets[s])
+    hi = signed(table.offsets[s + 1])
+    lo_fail = mem.failed(table.offset_addr + s * width)
+    hi_fail = mem.failed(table.offset_addr + (s + 1) * width)
+    lo_bad = lo < 0 or lo >= (1 << 32)
+    hi_bad = hi < 0 or hi >= (1 << 32)
+    offset_err = ((not lo_fail and lo_bad) or (not hi_fail and hi_bad)
+                  or (not lo_fail and not hi_fail and hi < lo))
+    bag = dict(common, feature=t + 1, fmt=table.fmt, mode=job.mode)
+    if offset_err or lo_fail or hi_fail:
+        bag.update(rows=0, recip=FP32_ONE, poison=1,
+                   err=ERR_OFFSET if offset_err else ERR_RD)
+        bags.append(bag)
+        return
+    length = hi - lo
+    recip = recip_bits(length) if (job.mode == MODE_MEAN and length >= 1) else FP32_ONE
+    bag.update(rows=length, recip=recip, poison=0, err=ERR_NONE)
+    bag_index = len(bags)
+    bags.append(bag)
+    for k, position in enumerate(range(lo, hi)):
+        index_fail = mem.failed(table.index_addr + position * width)
+        weight_fail = (job.mode == MODE_WSUM
+                       and mem.failed(table.weight_addr + position * 4))
+        index = signed(table.indices[position])
+        poison, err = 0, ERR_NONE
+        if index_fail:
+            poison, err = 1, ERR_RD
+        elif index < 0 or index >= table.rows:
+            poison, err = 1, ERR_IDX_RANGE
+        elif weight_fail:
+            poison, err = 1, ERR_RD
+        row_index = 0 if poison else index
+        addr = table.base + row_index * pitch(table.fmt, dim)
+        weight = table.weights[position] if (job.mode == MODE_WSUM and not poison) \
+            else FP32_ONE
+        has_scale = quantized(table.fmt)
+        scale = (addr % BEAT) + payload(table.fmt, dim)
+        rows.append(dict(bag=bag_index, last_of_bag=int(k == length - 1), addr=addr,
+                         fmt=table.fmt, dim=dim // 16 - 1, hot_lookup=job.hot_lookup,
+                         beats=beats_spanned(addr, row_size(table.fmt, dim)),
+                         poison=poison, err=err, weight=weight,
+                         sb_en=int(has_scale),
+                         sb_beat=scale // BEAT if has_scale else 0,
+                         sb_word=(scale % BEAT) // 8 if has_scale else 0,
+                         port=job.backward))
 
 
 def suite_configs(name, rng):
@@ -327,6 +357,39 @@ def suite_configs(name, rng):
                                 corrupt=rng.randrange(3), offset_errors=rng.randrange(2),
                                 index_errors=rng.randrange(2), weight_errors=rng.randrange(2)))
         return configs
+    if name == "backward":
+        # Backward jobs between gather jobs: one table and many, empty and poisoned bags,
+        # failed list reads, INT64 lists, and batches that end on an offset beat boundary
+        configs = [
+            dict(batch=1, tables=1, profile="small", backward=1),
+            dict(batch=40, tables=1, wide=0, profile="mixed", mode=MODE_MEAN, backward=1),
+            dict(batch=16, tables=2, wide=0, profile="mixed"),
+            dict(batch=33, tables=5, wide=1, profile="mixed", corrupt=4, mode=MODE_MEAN,
+                 backward=1),
+            dict(batch=48, tables=4, wide=0, profile="medium", corrupt=3, offset_errors=1,
+                 index_errors=2, weight_errors=2, mode=MODE_WSUM, backward=1),
+            dict(batch=64, tables=6, wide=1, profile="mixed", offset_errors=1, index_errors=1,
+                 weight_errors=1, mode=MODE_WSUM, backward=1),
+            dict(batch=8, tables=3, wide=1, profile="mixed", mode=MODE_MEAN),
+            dict(batch=300, tables=3, wide=0, profile="small", bad_index=0.05, backward=1),
+            dict(batch=200, tables=63, profile="small", corrupt=1, backward=1),
+            dict(batch=128, tables=2, wide=1, profile="sparse", backward=1),
+            dict(batch=32, tables=3, wide=0, profile="fixed1", backward=1),
+            dict(batch=12, tables=3, wide=1, profile="long", mode=MODE_MEAN, backward=1),
+            dict(batch=3, tables=2, profile="long", mode=MODE_WSUM, wide=0, backward=1),
+            dict(batch=17, tables=4, profile="mixed", corrupt=2),
+        ]
+        for _ in range(8):
+            configs.append(dict(batch=rng.randrange(1, 120), tables=rng.randrange(1, 20),
+                                profile=rng.choice(["small", "medium", "mixed"]),
+                                corrupt=rng.randrange(3), offset_errors=rng.randrange(2),
+                                index_errors=rng.randrange(2), weight_errors=rng.randrange(2),
+                                backward=rng.randrange(2)))
+        return configs
+    if name.startswith("backward_rate"):
+        # One job, because the next backward job starts only after this one drained
+        return [dict(batch=128, tables=8, wide=int(name[-1]), profile="fixed32", mode=MODE_WSUM,
+                     bad_index=0.0, backward=1)]
     if name == "fp8":
         # Indices 0 to 63 from page-aligned bases put FP8 rows at every granule offset their D
         # allows, and some of them end exactly on a 4 KB boundary (row 31 at D = 128). INT8
@@ -352,11 +415,13 @@ def suite_configs(name, rng):
                      bad_index=0.0, corrupt=3),
                 dict(batch=65535, tables=1, wide=0, profile="sparse", mode=MODE_SUM,
                      bad_index=0.0)]
-    if name.startswith("sweep"):
-        # Fixed bag length L over T tables, with 4- or 8-byte indices
-        tables, length, wide = (int(x) for x in name[5:].split("_"))
+    if name.startswith("sweep") or name.startswith("bsweep"):
+        # Fixed bag length L over T tables, with 4- or 8-byte indices, gather or backward
+        backward = int(name.startswith("b"))
+        tables, length, wide = (int(x) for x in name[5 + backward:].split("_"))
         return [dict(batch=min(4000, 40000 // (tables * length + 1)), tables=tables, wide=wide,
-                     profile="fixed%d" % length, mode=MODE_SUM, fmt=FMT_BF16, bad_index=0.0)]
+                     profile="fixed%d" % length, mode=MODE_SUM, fmt=FMT_BF16, bad_index=0.0,
+                     backward=backward)]
     raise SystemExit(f"unknown suite {name}")
 
 
@@ -384,8 +449,9 @@ def write_suite(args):
                 table.weight_addr = mem.alloc(list_len * 4)
                 mem.write(table.weight_addr, b"".join(struct.pack("<I", w) for w in table.weights))
         job.slot = i % 4
-        # Two jobs in three ask for lookups, without drawing from the generator
-        job.hot_lookup = int(i % 3 != 1)
+        # Two jobs in three ask for lookups, without drawing from the generator. A backward
+        # job never does.
+        job.hot_lookup = int(i % 3 != 1 and not job.backward)
         job.half = i % 2
         jobs.append(job)
 
@@ -402,7 +468,8 @@ def write_suite(args):
             f.write(f"J {job.slot} {job.half} {job.batch} {job.tables} {job.dim // 16 - 1} "
                     f"{job.mode} {job.wide} {job.out_bf16} {job.dense_first} {job.dense_bf16} "
                     f"{job.hot_lookup} "
-                    f"{job.dense_addr:x} {job.out_addr:x} {nrows} {job.overlap}\n")
+                    f"{job.dense_addr:x} {job.out_addr:x} {nrows} {job.overlap} "
+                    f"{job.backward}\n")
             for table in job.table_list:
                 f.write(f"T {table.base:x} {table.rows:x} {table.fmt} {table.index_addr:x} "
                         f"{table.offset_addr:x} {table.weight_addr:x}\n")
@@ -417,15 +484,19 @@ def write_suite(args):
         for b in bags:
             f.write(f"B {b['job']} {b['sample']} {b['last_sample']} {b['last_feature']} "
                     f"{b['dim']} {b['out_bf16']} {b['dense_first']} {b['feature']} {b['fmt']} "
-                    f"{b['mode']} {b['rows']:x} {b['recip']:08x} {b['poison']} {b['err']}\n")
+                    f"{b['mode']} {b['rows']:x} {b['recip']:08x} {b['poison']} {b['err']} "
+                    f"{b['port']}\n")
     with open(os.path.join(args.out, "rows.txt"), "w", encoding="ascii") as f:
         for r in rows:
             f.write(f"R {r['bag']} {r['last_of_bag']} {r['addr']:x} {r['fmt']} {r['dim']} "
                     f"{r['hot_lookup']} {r['beats']} {r['poison']} "
-                    f"{r['err']} {r['weight']:08x} {r['sb_en']} {r['sb_beat']} {r['sb_word']}\n")
+                    f"{r['err']} {r['weight']:08x} {r['sb_en']} {r['sb_beat']} {r['sb_word']} "
+                    f"{r['port']}\n")
     poisoned = sum(b["poison"] for b in bags)
     bad_rows = sum(r["poison"] for r in rows)
-    print(f"idx model: suite {args.suite} seed {args.seed}: {len(jobs)} jobs, {len(bags)} bags "
+    backward = sum(job.backward for job in jobs)
+    print(f"idx model: suite {args.suite} seed {args.seed}: {len(jobs)} jobs "
+          f"({backward} backward), {len(bags)} bags "
           f"({poisoned} poisoned), {len(rows)} rows ({bad_rows} poisoned), "
           f"{len(mem.errors)} failing beats")
 
@@ -449,8 +520,9 @@ def write_recip(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--suite", required=True,
-                        help="mixed, fp8, long, big, rate, sweepT_L_W (T tables, length L, "
-                             "W 1 for 8-byte indices) or recip")
+                        help="mixed, backward, backward_rateW, fp8, long, big, rate, sweepT_L_W "
+                             "or bsweepT_L_W (T tables, length L, W 1 for 8-byte indices, "
+                             "gather or backward) or recip")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True, help="output folder, or file for recip")
     args = parser.parse_args()

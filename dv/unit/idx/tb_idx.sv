@@ -32,12 +32,14 @@ module tb_idx;
     logic [47:0] out_addr;
     int          rows;
     int          overlap;
+    int          backward;
     int          first_table;
   } job_rec_t;
 
   typedef struct {
     int      bag;
     bit      last_of_bag;
+    bit      backward;
     rowreq_t req;
   } row_exp_t;
 
@@ -75,6 +77,12 @@ module tb_idx;
   logic                    idx_rob_bag_valid;
   logic                    rob_idx_bag_ready;
   bag_t                    idx_rob_bag;
+  logic                    idx_grad_bag_valid;
+  logic                    grad_idx_bag_ready;
+  bag_t                    idx_grad_bag;
+  logic                    idx_grad_row_valid;
+  logic                    grad_idx_row_ready;
+  rowreq_t                 idx_grad_row;
 
   fsh_idx #(
       .D_MAX(256),
@@ -100,13 +108,20 @@ module tb_idx;
       .idx_issue_row       (idx_issue_row),
       .idx_rob_bag_valid   (idx_rob_bag_valid),
       .rob_idx_bag_ready   (rob_idx_bag_ready),
-      .idx_rob_bag         (idx_rob_bag)
+      .idx_rob_bag         (idx_rob_bag),
+      .idx_grad_bag_valid  (idx_grad_bag_valid),
+      .grad_idx_bag_ready  (grad_idx_bag_ready),
+      .idx_grad_bag        (idx_grad_bag),
+      .idx_grad_row_valid  (idx_grad_row_valid),
+      .grad_idx_row_ready  (grad_idx_row_ready),
+      .idx_grad_row        (idx_grad_row)
   );
 
   // Test inputs and expected streams
   job_rec_t job_list[$];
   table_t table_list[$];
   bag_t bag_exp[$];
+  bit bag_backward[$];
   row_exp_t row_exp[$];
   logic [AXI_DATA_W-1:0] mem[longint];
   bit fail_beat[longint];
@@ -146,6 +161,8 @@ module tb_idx;
   longint half_armed_cycle[2];
   longint row_cycle[$];
   int format_rows[8];
+  int backward_bags_seen;
+  int backward_rows_seen;
 
   function automatic void error(string message);
     errors++;
@@ -237,7 +254,7 @@ module tb_idx;
       if (line.substr(0, 0) == "J") begin
         fields = $sscanf(
             line,
-            "J %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+            "J %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d",
             job.slot,
             job.half,
             job.batch,
@@ -252,9 +269,10 @@ module tb_idx;
             wide_value[0],
             wide_value[1],
             job.rows,
-            job.overlap
+            job.overlap,
+            job.backward
         );
-        if (fields != 15) $fatal(1, "FAIL idx: bad job line %s", line);
+        if (fields != 16) $fatal(1, "FAIL idx: bad job line %s", line);
         job.dense_addr = wide_value[0][47:0];
         job.out_addr = wide_value[1][47:0];
         job.first_table = table_list.size();
@@ -317,7 +335,7 @@ module tb_idx;
       if (line.len() <= 1) continue;
       fields = $sscanf(
           line,
-          "B %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+          "B %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d",
           value[0],
           value[1],
           value[2],
@@ -331,9 +349,10 @@ module tb_idx;
           wide_value[0],
           wide_value[1],
           value[10],
-          value[11]
+          value[11],
+          value[12]
       );
-      if (fields != 14) $fatal(1, "FAIL idx: bad bag line %s", line);
+      if (fields != 15) $fatal(1, "FAIL idx: bad bag line %s", line);
       bag = '0;
       bag.meta.job = JOB_W'(value[0]);
       bag.meta.serial = '0;
@@ -351,6 +370,7 @@ module tb_idx;
       bag.poison = value[10][0];
       bag.err = err_e'(value[11]);
       bag_exp.push_back(bag);
+      bag_backward.push_back(value[12][0]);
     end
     $fclose(fd);
 
@@ -363,7 +383,7 @@ module tb_idx;
       if (line.len() <= 1) continue;
       fields = $sscanf(
           line,
-          "R %d %d %h %d %d %d %d %d %d %h %d %d %d",
+          "R %d %d %h %d %d %d %d %d %d %h %d %d %d %d",
           row.bag,
           value[0],
           wide_value[0],
@@ -376,9 +396,10 @@ module tb_idx;
           wide_value[1],
           value[4],
           value[5],
-          value[6]
+          value[6],
+          value[10]
       );
-      if (fields != 13) $fatal(1, "FAIL idx: bad row line %s", line);
+      if (fields != 14) $fatal(1, "FAIL idx: bad row line %s", line);
       row.last_of_bag = value[0][0];
       row.req.addr = wide_value[0][47:0];
       row.req.fmt = fmt_e'(value[7]);
@@ -391,6 +412,7 @@ module tb_idx;
       row.req.sb_en = value[4][0];
       row.req.sb_beat = ROW_BEATS_W'(value[5]);
       row.req.sb_word = 3'(value[6]);
+      row.backward = value[10][0];
       row_exp.push_back(row);
     end
     $fclose(fd);
@@ -405,7 +427,9 @@ module tb_idx;
         job_last_row.push_back(-1);
         job_last_bag.push_back(-1);
         job_bag_end.push_back(
-            (j == 0 ? 0 : job_bag_end[j-1] + 1) + job_list[j].batch * (job_list[j].tables + 1) - 1);
+            (j == 0 ? 0 : job_bag_end[j-1] + 1) +
+                              job_list[j].batch * (job_list[j].tables + (job_list[j].backward ? 0 : 1)) -
+                              1);
         total += job_list[j].rows;
       end
       if (total != row_exp.size()) begin
@@ -414,14 +438,27 @@ module tb_idx;
     end
   endtask
 
-  // Send the jobs, each once its table RAM half and job slot are free
+  // Every earlier job has left the index fetch
+  function automatic bit jobs_drained(int j);
+    for (int i = 0; i < j; i++) begin
+      if (job_rows_seen[i] < job_list[i].rows || job_last_bag[i] < 0) return 1'b0;
+    end
+    return idx_cmd_half_free == 2'b11;
+  endfunction
+
+  // Send the jobs, each once its table RAM half and job slot are free. A backward job
+  // is a barrier: it waits for every earlier job, and the next job waits for it.
   task automatic send_jobs();
     foreach (job_list[j]) begin
       job_rec_t job = job_list[j];
       job_t token;
+      bit barrier;
 
+      barrier = job.backward || (j > 0 && job_list[j-1].backward);
       while ((j >= MAX_JOBS && job_rows_seen[j-MAX_JOBS] < job_list[j-MAX_JOBS].rows) ||
-             !idx_cmd_half_free[job.half]) begin
+             !idx_cmd_half_free[job.half] || (barrier && !jobs_drained(
+          j
+      ))) begin
         @(posedge clk);
       end
 
@@ -445,6 +482,7 @@ module tb_idx;
       token.dense_first = 1'(job.dense_first);
       token.dense_bf16 = 1'(job.dense_bf16);
       token.hot_lookup = 1'(job.hot_lookup);
+      token.backward = 1'(job.backward);
       token.table_half = 1'(job.half);
       token.dense_addr = job.dense_addr;
       token.out_addr = job.out_addr;
@@ -456,8 +494,9 @@ module tb_idx;
       half_armed_cycle[job.half]   = cycle;
       half_release_due[job.half]   = -1;
       jobs_sent++;
-      $display("idx: cycle %0d job %0d sent (slot %0d, half %0d, B %0d, T %0d, %0d rows)", cycle,
-               j, job.slot, job.half, job.batch, job.tables, job.rows);
+      $display("idx: cycle %0d %s job %0d sent (slot %0d, half %0d, B %0d, T %0d, %0d rows)",
+               cycle, job.backward ? "backward" : "gather", j, job.slot, job.half, job.batch,
+               job.tables, job.rows);
     end
   endtask
 
@@ -549,81 +588,99 @@ module tb_idx;
     end
   end
 
-  // Compare the bag tokens and the row requests
-  always @(posedge clk) begin
+  // Compare a bag token from either port with the next expected one
+  task automatic check_bag(bag_t bag_got, bit backward);
     bag_t bag_want;
-    bag_t bag_got;
-    row_exp_t row_want;
-    rowreq_t row_got;
-    int owner;
+    if (bags_seen >= bag_exp.size()) begin
+      error("bag token beyond the expected stream");
+    end else begin
+      bag_want = bag_exp[bags_seen];
+      if (backward != bag_backward[bags_seen]) begin
+        error($sformatf(
+              "bag %0d left on the %s port", bags_seen, backward ? "gradient" : "reorder buffer"));
+      end
+      if (bag_got !== bag_want) begin
+        error($sformatf(
+              "bag %0d: got %s; expected %s", bags_seen, bag_text(bag_got), bag_text(bag_want)));
+      end
+    end
+    if (bags_seen == job_bag_end[bag_job]) begin
+      job_last_bag[bag_job] = cycle;
+      arm_release(bag_job);
+      bag_job++;
+    end
+    if (backward) backward_bags_seen++;
+    bags_seen++;
+  endtask
 
+  // Compare a row request from either port with the next expected one
+  task automatic check_row(rowreq_t row_got, bit backward);
+    row_exp_t row_want;
+    bag_t bag_want;
+    int owner;
+    if (rows_seen >= row_exp.size()) begin
+      error("row request beyond the expected stream");
+    end else begin
+      row_want = row_exp[rows_seen];
+      owner = job_of_row[rows_seen];
+      if (backward != row_want.backward) begin
+        error($sformatf("row %0d left on the %s port", rows_seen, backward ? "gradient" : "issuer"
+              ));
+      end
+      if (row_got !== row_want.req) begin
+        bag_want = bag_exp[row_want.bag];
+        error($sformatf(
+              "row %0d (bag %0d, %s, D %0d): %s; got %s; expected %s",
+              rows_seen,
+              row_want.bag,
+              bag_want.fmt.name(),
+              (int'(bag_want.meta.dim) + 1) * 16,
+              row_diff(
+                  row_got, row_want.req
+              ),
+              row_text(
+                  row_got
+              ),
+              row_text(
+                  row_want.req
+              )
+              ));
+      end
+      if (row_want.last_of_bag && bags_seen <= row_want.bag) begin
+        error(
+            $sformatf(
+            "row %0d is the last of bag %0d but the bag token has not left", rows_seen, row_want.bag
+            ));
+      end
+      format_rows[bag_exp[row_want.bag].fmt]++;
+      job_rows_seen[owner]++;
+      if (job_rows_seen[owner] == job_list[owner].rows) begin
+        job_last_row[owner] = cycle;
+        arm_release(owner);
+      end
+      row_cycle.push_back(cycle);
+    end
+    if (backward) backward_rows_seen++;
+    rows_seen++;
+  endtask
+
+  // Compare the bag tokens and the row requests of both ports
+  always @(posedge clk) begin
     if (!rst_n) begin
       rob_idx_bag_ready   <= 1'b0;
       issue_idx_row_ready <= 1'b0;
+      grad_idx_bag_ready  <= 1'b0;
+      grad_idx_row_ready  <= 1'b0;
     end else begin
-      if (idx_rob_bag_valid && rob_idx_bag_ready) begin
-        if (bags_seen >= bag_exp.size()) begin
-          error("bag token beyond the expected stream");
-        end else if (idx_rob_bag !== bag_exp[bags_seen]) begin
-          bag_want = bag_exp[bags_seen];
-          bag_got  = idx_rob_bag;
-          error($sformatf(
-                "bag %0d: got %s; expected %s", bags_seen, bag_text(bag_got), bag_text(bag_want)));
-        end
-        if (bags_seen == job_bag_end[bag_job]) begin
-          job_last_bag[bag_job] = cycle;
-          arm_release(bag_job);
-          bag_job++;
-        end
-        bags_seen++;
-      end
-
-      if (idx_issue_row_valid && issue_idx_row_ready) begin
-        if (rows_seen >= row_exp.size()) begin
-          error("row request beyond the expected stream");
-        end else begin
-          row_want = row_exp[rows_seen];
-          row_got = idx_issue_row;
-          owner = job_of_row[rows_seen];
-          if (row_got !== row_want.req) begin
-            bag_want = bag_exp[row_want.bag];
-            error($sformatf(
-                  "row %0d (bag %0d, %s, D %0d): %s; got %s; expected %s",
-                  rows_seen,
-                  row_want.bag,
-                  bag_want.fmt.name(),
-                  (int'(bag_want.meta.dim) + 1) * 16,
-                  row_diff(
-                      row_got, row_want.req
-                  ),
-                  row_text(
-                      row_got
-                  ),
-                  row_text(
-                      row_want.req
-                  )
-                  ));
-          end
-          if (row_want.last_of_bag && bags_seen <= row_want.bag) begin
-            error($sformatf(
-                  "row %0d is the last of bag %0d but the bag token has not left",
-                  rows_seen,
-                  row_want.bag
-                  ));
-          end
-          format_rows[bag_exp[row_want.bag].fmt]++;
-          job_rows_seen[owner]++;
-          if (job_rows_seen[owner] == job_list[owner].rows) begin
-            job_last_row[owner] = cycle;
-            arm_release(owner);
-          end
-          row_cycle.push_back(cycle);
-        end
-        rows_seen++;
-      end
+      if (idx_rob_bag_valid && rob_idx_bag_ready) check_bag(idx_rob_bag, 1'b0);
+      if (idx_grad_bag_valid && grad_idx_bag_ready) check_bag(idx_grad_bag, 1'b1);
+      if (idx_issue_row_valid && issue_idx_row_ready) check_row(idx_issue_row, 1'b0);
+      if (idx_grad_row_valid && grad_idx_row_ready) check_row(idx_grad_row, 1'b1);
 
       rob_idx_bag_ready   <= ($urandom_range(99) >= bag_stall);
       issue_idx_row_ready <= ($urandom_range(99) >= row_stall);
+      grad_idx_bag_ready  <= ($urandom_range(99) >= bag_stall);
+      grad_idx_row_ready  <= ($urandom_range(99) >= row_stall);
     end
   end
 
@@ -663,6 +720,8 @@ module tb_idx;
     foreach (tag_busy[c, t]) tag_busy[c][t] = 1'b0;
     bags_seen = 0;
     rows_seen = 0;
+    backward_bags_seen = 0;
+    backward_rows_seen = 0;
     jobs_sent = 0;
     row_cycle.delete();
     foreach (format_rows[f]) format_rows[f] = 0;
@@ -800,6 +859,8 @@ module tb_idx;
     if (format_rows[FMT_FP8_E4M3] < fp8_rows_min || format_rows[FMT_FP8_E5M2] < fp8_rows_min)
       error($sformatf("fewer than %0d rows of an FP8 format compared", fp8_rows_min));
 
+    $display("idx: %0d bags and %0d rows of backward jobs compared", backward_bags_seen,
+             backward_rows_seen);
     $display("idx: %0d control reads, %0d beats, %0d cycles", reads_done, beats_done, cycle);
     if (errors == 0) begin
       $display("PASS idx %s", dir);

@@ -15,8 +15,9 @@ IDX_SIM     := $(IDX_BUILD)/obj/tb_idx
 IDX_RSIM    := $(IDX_BUILD)/obj_recip/tb_idx_recip
 IDX_MODEL   := $(PYTHON) $(IDX_DIR)/idx_model.py
 
-# Suite, model seed, simulator seed and testbench settings of every run. The rate run checks
-# one row request a cycle at 32 lookups a bag; the sweep runs only print their rate.
+# Suite, model seed, simulator seed and testbench settings of every run. The rate runs check
+# one row request a cycle at 32 lookups a bag, for gather and backward jobs; the sweep runs
+# only print their rate.
 IDX_RUNS    := mixed:1:11:+bag_stall=30+row_stall=30+creq_stall=20+resp_gap=20+reset_at=30000 \
                mixed:2:12:+bag_stall=60+row_stall=10+creq_stall=50+resp_gap=10+jitter=400 \
                mixed:3:13:+bag_stall=5+row_stall=70+creq_stall=5+latency=20+jitter=0 \
@@ -25,8 +26,13 @@ IDX_RUNS    := mixed:1:11:+bag_stall=30+row_stall=30+creq_stall=20+resp_gap=20+r
                long:4:14:+bag_stall=20+row_stall=20+creq_stall=10+resp_gap=30 \
                big:6:16:+bag_stall=10+row_stall=10+timeout=4000000 \
                rate:5:15:+jitter=16+rate_min=0.99 \
+               backward:21:31:+bag_stall=30+row_stall=30+creq_stall=20+resp_gap=20+reset_at=20000 \
+               backward:22:32:+bag_stall=5+row_stall=60+creq_stall=5+latency=20+jitter=0 \
+               backward_rate0:23:33:+jitter=16+rate_min=0.99 \
+               backward_rate1:24:34:+jitter=16+rate_min=0.99 \
                sweep63_8_1:8:18:+jitter=16 \
-               sweep63_1_0:9:19:+jitter=16
+               sweep63_1_0:9:19:+jitter=16 \
+               bsweep63_1_0:9:19:+jitter=16
 
 .PHONY: test-idx
 
