@@ -11,7 +11,10 @@ module tb_cmd
     parameter int F_MAX        = DEFAULT_F_MAX,
     parameter int HOT_SETS     = DEFAULT_HOT_SETS,
     parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
-    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS,
+    parameter int GRAD_WORDS   = DEFAULT_GRAD_WORDS,
+    parameter int GRAD_SETS    = DEFAULT_GRAD_SETS,
+    parameter int GRAD_WAYS    = DEFAULT_GRAD_WAYS
 );
 
   localparam time TIMEOUT = 40ms;
@@ -23,6 +26,7 @@ module tb_cmd
   localparam logic [11:0] REG_BUILD2 = 12'h00C;
   localparam logic [11:0] REG_CTRL = 12'h010;
   localparam logic [11:0] REG_STATUS = 12'h014;
+  localparam logic [11:0] REG_BUILD3 = 12'h018;
   localparam logic [11:0] REG_RING_BASE_LO = 12'h020;
   localparam logic [11:0] REG_RING_BASE_HI = 12'h024;
   localparam logic [11:0] REG_RING_SIZE = 12'h028;
@@ -45,6 +49,9 @@ module tb_cmd
   localparam logic [11:0] REG_CYCLE_HI = 12'h084;
   localparam logic [11:0] REG_HOT_LOOKUPS = 12'h090;
   localparam logic [11:0] REG_HOT_INJECT = 12'h0AC;
+  localparam logic [11:0] REG_GRAD_CONTRIB = 12'h0B0;
+  localparam logic [11:0] REG_GRAD_INJECT = 12'h0D0;
+  localparam logic [11:0] REG_HOT_UPDATED = 12'h0D4;
 
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_STOP = 32'h2;
@@ -90,17 +97,30 @@ module tb_cmd
     F_TABLE_READ_INVALID,
     F_LIMITS,
     F_SMALLEST,
-    F_KIND_4,
+    F_KIND_5,
     F_KIND_255,
     F_LIST_BATCH_ZERO,
     F_LIST_ALIGN,
     F_LIST_HIGH,
     F_UNPIN_ALL_ODD,
+    F_BW_OK,
+    F_BW_FORMAT,
+    F_BW_FORMAT_7,
+    F_BW_OUT_IGNORED,
+    F_BW_FLAGS_IGNORED,
+    F_BW_BATCH_ZERO,
+    F_BW_DENSE_ALIGN,
+    F_BW_MODE_3,
+    F_BW_TABLES_FMAX,
+    F_BW_ENTRY_DIM,
     F_KINDS
   } fault_e;
 
   // Counters that a write clears, by hot_cnt_e position
-  localparam bit CLEARABLE[HOT_COUNTERS] = '{1, 1, 0, 0, 1, 1, 1};
+  localparam bit CLEARABLE[HOT_COUNTERS] = '{1, 1, 0, 0, 1, 1, 1, 1};
+
+  // BUILD3 fields
+  localparam logic [31:0] BUILD3_VALUE = {4'b0, 4'(GRAD_WAYS), 8'(GRAD_SETS), 16'(GRAD_WORDS)};
 
   // Clock, reset and the cycle counter copy
   logic clk = 1'b0;
@@ -121,75 +141,85 @@ module tb_cmd
   end
 
   // Register slave
-  logic                                              s_axil_awvalid = 1'b0;
-  logic                                              s_axil_awready;
-  logic        [            11:0]                    s_axil_awaddr = '0;
-  logic                                              s_axil_wvalid = 1'b0;
-  logic                                              s_axil_wready;
-  logic        [            31:0]                    s_axil_wdata = '0;
-  logic        [             3:0]                    s_axil_wstrb = '0;
-  logic                                              s_axil_bvalid;
-  logic                                              s_axil_bready = 1'b0;
-  logic        [             1:0]                    s_axil_bresp;
-  logic                                              s_axil_arvalid = 1'b0;
-  logic                                              s_axil_arready;
-  logic        [            11:0]                    s_axil_araddr = '0;
-  logic                                              s_axil_rvalid;
-  logic                                              s_axil_rready = 1'b0;
-  logic        [            31:0]                    s_axil_rdata;
-  logic        [             1:0]                    s_axil_rresp;
-  logic                                              irq;
+  logic                                                 s_axil_awvalid = 1'b0;
+  logic                                                 s_axil_awready;
+  logic         [             11:0]                     s_axil_awaddr = '0;
+  logic                                                 s_axil_wvalid = 1'b0;
+  logic                                                 s_axil_wready;
+  logic         [             31:0]                     s_axil_wdata = '0;
+  logic         [              3:0]                     s_axil_wstrb = '0;
+  logic                                                 s_axil_bvalid;
+  logic                                                 s_axil_bready = 1'b0;
+  logic         [              1:0]                     s_axil_bresp;
+  logic                                                 s_axil_arvalid = 1'b0;
+  logic                                                 s_axil_arready;
+  logic         [             11:0]                     s_axil_araddr = '0;
+  logic                                                 s_axil_rvalid;
+  logic                                                 s_axil_rready = 1'b0;
+  logic         [             31:0]                     s_axil_rdata;
+  logic         [              1:0]                     s_axil_rresp;
+  logic                                                 irq;
 
   // Unit interfaces
-  logic                                              creq_valid;
-  logic                                              creq_ready;
-  creq_t                                             creq;
-  logic                                              ar_valid;
-  logic        [  CTRL_TAG_W-1:0]                    ar_tag;
-  logic                                              resp_valid;
-  cresp_t                                            resp;
-  logic                                              idx_job_valid;
-  logic                                              idx_job_ready;
-  job_t                                              idx_job;
-  logic                                              table_we;
-  logic                                              table_half;
-  logic        [     TABLE_W-1:0]                    table_index;
-  table_t                                            table_entry;
-  logic        [             1:0]                    half_free;
-  logic                                              ow_job_valid;
-  logic                                              ow_job_ready;
-  job_t                                              ow_job;
-  logic                                              end_valid;
-  jend_t                                             end_token;
-  logic        [     STAMP_W-1:0]                    cmd_cycle;
+  logic                                                 creq_valid;
+  logic                                                 creq_ready;
+  creq_t                                                creq;
+  logic                                                 ar_valid;
+  logic         [   CTRL_TAG_W-1:0]                     ar_tag;
+  logic                                                 resp_valid;
+  cresp_t                                               resp;
+  logic                                                 idx_job_valid;
+  logic                                                 idx_job_ready;
+  job_t                                                 idx_job;
+  logic                                                 table_we;
+  logic                                                 table_half;
+  logic         [      TABLE_W-1:0]                     table_index;
+  table_t                                               table_entry;
+  logic         [              1:0]                     half_free;
+  logic                                                 ow_job_valid;
+  logic                                                 ow_job_ready;
+  job_t                                                 ow_job;
+  logic                                                 end_valid;
+  jend_t                                                end_token;
+  logic         [      STAMP_W-1:0]                     cmd_cycle;
 
   // Scratchpad side
-  logic                                              inject_arm;
-  logic                                              inject_two;
-  logic        [             6:0]                    inject_bit0;
-  logic        [             6:0]                    inject_bit1;
-  logic                                              inject_done = 1'b0;
-  logic        [            31:0]                    ecc_corrected = '0;
-  logic        [            31:0]                    ecc_uncorrected = '0;
-  logic        [             1:0]                    ecc_clear;
-  logic                                              rob_stray = 1'b0;
-  logic                                              ow_stray = 1'b0;
-  int                                                clear_pulses           [2];
+  logic                                                 inject_arm;
+  logic                                                 inject_two;
+  logic         [              6:0]                     inject_bit0;
+  logic         [              6:0]                     inject_bit1;
+  logic                                                 inject_done = 1'b0;
+  logic         [             31:0]                     ecc_corrected = '0;
+  logic         [             31:0]                     ecc_uncorrected = '0;
+  logic         [              1:0]                     ecc_clear;
+  logic                                                 rob_stray = 1'b0;
+  logic                                                 ow_stray = 1'b0;
+  int                                                   clear_pulses           [2];
 
   // Hot-row cache side
-  logic                                              hot_job_valid;
-  logic                                              hot_job_ready;
-  hotjob_t                                           hot_job;
-  logic                                              hot_end_valid;
-  hotend_t                                           hot_end;
-  logic                                              hot_creq_valid;
-  logic                                              hot_creq_ready;
-  creq_t                                             hot_creq;
-  logic        [HOT_COUNTERS-1:0][HOT_COUNTER_W-1:0] hot_count;
-  logic        [HOT_COUNTERS-1:0]                    hot_count_clear;
-  logic                                              hot_inject_arm;
-  hot_inject_t                                       hot_inject;
-  logic                                              hot_inject_done = 1'b0;
+  logic                                                 hot_job_valid;
+  logic                                                 hot_job_ready;
+  hotjob_t                                              hot_job;
+  logic                                                 hot_end_valid;
+  hotend_t                                              hot_end;
+  logic                                                 hot_creq_valid;
+  logic                                                 hot_creq_ready;
+  creq_t                                                hot_creq;
+  logic         [ HOT_COUNTERS-1:0][ HOT_COUNTER_W-1:0] hot_count;
+  logic         [ HOT_COUNTERS-1:0]                     hot_count_clear;
+  logic                                                 hot_inject_arm;
+  hot_inject_t                                          hot_inject;
+  logic                                                 hot_inject_done = 1'b0;
+
+  // Gradient unit side
+  logic                                                 grad_job_valid;
+  logic                                                 grad_job_ready;
+  job_t                                                 grad_job;
+  logic         [GRAD_COUNTERS-1:0][GRAD_COUNTER_W-1:0] grad_count;
+  logic         [GRAD_COUNTERS-1:0]                     grad_count_clear;
+  logic                                                 grad_inject_arm;
+  grad_inject_t                                         grad_inject;
+  logic                                                 grad_inject_done;
 
   fsh_cmd #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
@@ -199,7 +229,10 @@ module tb_cmd
       .F_MAX       (F_MAX),
       .HOT_SETS    (HOT_SETS),
       .HOT_WAYS    (HOT_WAYS),
-      .HOT_BEATS   (HOT_BEATS)
+      .HOT_BEATS   (HOT_BEATS),
+      .GRAD_WORDS  (GRAD_WORDS),
+      .GRAD_SETS   (GRAD_SETS),
+      .GRAD_WAYS   (GRAD_WAYS)
   ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -265,6 +298,14 @@ module tb_cmd
       .cmd_hot_inject_arm      (hot_inject_arm),
       .cmd_hot_inject          (hot_inject),
       .hot_cmd_inject_done     (hot_inject_done),
+      .cmd_grad_job_valid      (grad_job_valid),
+      .grad_cmd_job_ready      (grad_job_ready),
+      .cmd_grad_job            (grad_job),
+      .grad_cmd_count          (grad_count),
+      .cmd_grad_count_clear    (grad_count_clear),
+      .cmd_grad_inject_arm     (grad_inject_arm),
+      .cmd_grad_inject         (grad_inject),
+      .grad_cmd_inject_done    (grad_inject_done),
       .rob_cmd_stray           (rob_stray),
       .ow_cmd_stray            (ow_stray)
   );
@@ -321,6 +362,19 @@ module tb_cmd
       .cycle      (cmd_cycle),
       .count      (hot_count),
       .count_clear(hot_count_clear)
+  );
+
+  tb_cmd_grad u_grad (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (grad_job_valid),
+      .job_ready  (grad_job_ready),
+      .job        (grad_job),
+      .count      (grad_count),
+      .count_clear(grad_count_clear),
+      .inject_arm (grad_inject_arm),
+      .inject     (grad_inject),
+      .inject_done(grad_inject_done)
   );
 
   // Cycle counter seen by the output writer
@@ -533,9 +587,16 @@ module tb_cmd
     end
   endfunction
 
+  // Turn a job into a backward job, with FP32 tables and noise in the ignored flags
+  function automatic void make_backward(job_c j);
+    j.desc.kind = 8'd4;
+    foreach (j.entries[t]) j.entries[t].format = 8'd0;
+  endfunction
+
   // Break exactly one rule, or none
   function automatic void apply_fault(job_c j, fault_e kind);
     int t = (j.entries.size() == 0) ? 0 : $urandom_range(j.entries.size() - 1);
+    if (kind >= F_BW_OK) make_backward(j);
     case (kind)
       F_BATCH_ZERO: j.desc.batch = 0;
       F_TABLES_ZERO: j.desc.tables = 0;
@@ -594,7 +655,7 @@ module tb_cmd
         j.desc.dim   = 16'd16;
         foreach (j.entries[i]) j.entries[i].dim = 16'd16;
       end
-      F_KIND_4: j.desc.kind = 8'd4;
+      F_KIND_5: j.desc.kind = 8'd5;
       F_KIND_255: j.desc.kind = 8'hFF;
       F_LIST_BATCH_ZERO: begin
         make_barrier(j, $urandom_range(2, 1));
@@ -613,6 +674,18 @@ module tb_cmd
         j.desc.batch = 0;
         j.desc.table_addr = 64'hFFFF_0000_0000_0021;
       end
+      F_BW_FORMAT: j.entries[t].format = 8'($urandom_range(6, 1));
+      F_BW_FORMAT_7: j.entries[t].format = ($urandom_range(1) == 0) ? 8'd7 : 8'hFF;
+      F_BW_OUT_IGNORED: begin
+        j.desc.out_addr[5:0] = 6'($urandom_range(63, 1));
+        j.desc.out_addr[63]  = 1'b1;
+      end
+      F_BW_FLAGS_IGNORED: j.desc.flags[6:3] = {1'b1, j.desc.flags[5], 2'b11};
+      F_BW_BATCH_ZERO: j.desc.batch = 0;
+      F_BW_DENSE_ALIGN: j.desc.dense_addr[5:0] = 6'($urandom_range(63, 1));
+      F_BW_MODE_3: j.desc.flags[1:0] = 2'd3;
+      F_BW_TABLES_FMAX: j.desc.tables = 8'(F_MAX);
+      F_BW_ENTRY_DIM: j.entries[t].dim = j.entries[t].dim + 16'd16;
       default: ;
     endcase
   endfunction
@@ -641,6 +714,7 @@ module tb_cmd
     endcase
     mem[j.desc_line] = pack_desc(j.desc);
     j.predict(F_MAX, D_MAX);
+    jobs_by_id[j.id] = j;
     if (j.desc_ok) begin
       for (int t = 0; t < int'(j.desc.tables); t++) begin
         tbl_owner[table_line+u64_t'(t)] = j.id;
@@ -793,6 +867,7 @@ module tb_cmd
     hot_creq_pct = $urandom_range(100, 20);
     hot_end_min = 0;
     hot_end_max = $urandom_range(100, 0);
+    grad_ready_pct = $urandom_range(100, 10);
   endtask
 
   task automatic set_knobs_fast();
@@ -813,6 +888,7 @@ module tb_cmd
     hot_creq_pct = 100;
     hot_end_min = 0;
     hot_end_max = 10;
+    grad_ready_pct = 100;
   endtask
 
   // Reset values of every register
@@ -822,6 +898,7 @@ module tb_cmd
     rd_check(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, what);
     rd_check(REG_BUILD1, {8'd4, 8'd16, 16'(D_MAX)}, what);
     rd_check(REG_BUILD2, {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)}, what);
+    rd_check(REG_BUILD3, BUILD3_VALUE, what);
     rd_check(REG_CTRL, 0, what);
     rd_check(REG_STATUS, 32'h1, what);
     rd_check(REG_RING_BASE_LO, 0, what);
@@ -833,12 +910,14 @@ module tb_cmd
     rd_check(REG_ECC_INJECT, 0, what);
     rd_check(REG_ECC_CORRECTED, ecc_corrected, what);
     rd_check(REG_ECC_UNCORRECTED, ecc_uncorrected, what);
-    for (int c = 0; c < HOT_COUNTERS; c++) begin
-      rd_check(REG_HOT_LOOKUPS + 12'(4 * c), 0, what);
-    end
+    for (int c = 0; c < HOT_COUNTERS; c++) rd_check(hot_count_addr(c), 0, what);
     rd_check(REG_HOT_INJECT, 0, what);
     check(!hot_inject_arm && (hot_inject == '0) && (hot_count_clear == '0), $sformatf(
           "%s: cache injection or clear outputs set", what));
+    for (int c = 0; c < GRAD_COUNTERS; c++) rd_check(REG_GRAD_CONTRIB + 12'(4 * c), 0, what);
+    rd_check(REG_GRAD_INJECT, 0, what);
+    check(!grad_inject_arm && (grad_inject == '0) && (grad_count_clear == '0), $sformatf(
+          "%s: accumulator injection or clear outputs set", what));
     rd_check(REG_CYCLE_HI, 0, what);
     rd(REG_CYCLE_LO, data);
     check(data == last_ar_cycle[31:0], $sformatf(
@@ -892,8 +971,8 @@ module tb_cmd
   task automatic test_registers();
     logic [11:0] unmapped[9] = '{
         12'h08C,
-        12'h0B0,
-        12'h018,
+        12'h0D8,
+        12'h01C,
         12'h034,
         12'h068,
         12'h07C,
@@ -927,6 +1006,7 @@ module tb_cmd
     wr(REG_BUILD0, 32'h0);
     wr(REG_BUILD1, 32'h0);
     wr(REG_BUILD2, 32'h0);
+    wr(REG_BUILD3, 32'h0);
     wr(REG_RING_HEAD, 32'h5);
     wr(REG_CQ_COUNT, 32'h5);
     wr(REG_CQ_TAG, 32'h5);
@@ -937,6 +1017,7 @@ module tb_cmd
              "BUILD0 after write");
     rd_check(REG_BUILD1, {8'd4, 8'd16, 16'(D_MAX)}, "BUILD1 after write");
     rd_check(REG_BUILD2, {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)}, "BUILD2 after write");
+    rd_check(REG_BUILD3, BUILD3_VALUE, "BUILD3 after write");
     rd_check(REG_RING_HEAD, 0, "RING_HEAD after write");
     rd_check(REG_CQ_COUNT, 0, "CQ_COUNT after write");
     rd_check(REG_STATUS, 32'h1, "STATUS after write");
@@ -1079,7 +1160,8 @@ module tb_cmd
         submit(j, kind);
         if (rep == 0) begin
           check(
-              (kind inside {F_WEIGHT_BAD_SUM, F_LIMITS, F_SMALLEST, F_FLAG_6, F_UNPIN_ALL_ODD}) ?
+              (kind inside {F_WEIGHT_BAD_SUM, F_LIMITS, F_SMALLEST, F_FLAG_6, F_UNPIN_ALL_ODD,
+                            F_BW_OK, F_BW_OUT_IGNORED, F_BW_FLAGS_IGNORED}) ?
                 !j.rejected : j.rejected,
               $sformatf("model outcome for fault %s", kind.name()));
         end
@@ -1324,6 +1406,17 @@ module tb_cmd
         };
         make_barrier(j, $urandom_range(3, 1));
         if ($urandom_range(3) == 0) kind = barrier_faults[$urandom_range(4)];
+      end else if ($urandom_range(9) == 0) begin
+        fault_e backward_faults[6] = '{
+            F_BW_FORMAT,
+            F_BW_OUT_IGNORED,
+            F_BW_BATCH_ZERO,
+            F_DESC_READ,
+            F_TABLE_READ_MID,
+            F_BW_FLAGS_IGNORED
+        };
+        make_backward(j);
+        if ($urandom_range(2) == 0) kind = backward_faults[$urandom_range(5)];
       end else if ($urandom_range(3) == 0) begin
         kind = fault_e'($urandom_range(int'(F_KINDS) - 1, 1));
       end
@@ -1377,10 +1470,15 @@ module tb_cmd
     check((fetch_q.size() == 0) && (cq_q.size() == 0) && (hot_q.size() == 0), "model not reset");
   endtask
 
-  // Cache counters, their clears and the cache injection register
+  // Cache counters, their clears and the cache injection register. HOT_UPDATED sits
+  // apart from the other cache counters.
+  function automatic logic [11:0] hot_count_addr(int c);
+    return (c == int'(HOT_CNT_UPDATED)) ? REG_HOT_UPDATED : REG_HOT_LOOKUPS + 12'(4 * c);
+  endfunction
+
   task automatic hot_count_check(input int c, input string what);
     logic [31:0] data;
-    rd(REG_HOT_LOOKUPS + 12'(4 * c), data);
+    rd(hot_count_addr(c), data);
     check(data == u_hot.history[c][last_ar_cycle%64], $sformatf(
           "%s: counter %0d read %h, stand-in held %h at the read",
           what,
@@ -1390,22 +1488,26 @@ module tb_cmd
           ));
   endtask
 
-  task automatic wr_inject_with_done(input logic [31:0] data);
+  // Write an injection register in the cycle its flip is reported
+  task automatic wr_inject_with_done(input logic [31:0] data, input bit grad = 0);
     axil_lock();
     @(negedge clk);
-    s_axil_awvalid  = 1;
-    s_axil_awaddr   = REG_HOT_INJECT;
-    s_axil_wvalid   = 1;
-    s_axil_wdata    = data;
-    s_axil_wstrb    = 4'hF;
-    s_axil_bready   = 1;
-    hot_inject_done = 1;
+    s_axil_awvalid = 1;
+    s_axil_awaddr  = grad ? REG_GRAD_INJECT : REG_HOT_INJECT;
+    s_axil_wvalid  = 1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    s_axil_bready  = 1;
+    if (grad) u_grad.done_pulse = 1;
+    else hot_inject_done = 1;
     @(posedge clk);
-    check(s_axil_awready && s_axil_wready && !s_axil_bvalid, "idle slave not ready for HOT_INJECT");
+    check(s_axil_awready && s_axil_wready && !s_axil_bvalid,
+          "idle slave not ready for an injection write");
     @(negedge clk);
-    s_axil_awvalid  = 0;
-    s_axil_wvalid   = 0;
+    s_axil_awvalid = 0;
+    s_axil_wvalid = 0;
     hot_inject_done = 0;
+    u_grad.done_pulse = 0;
     while (!s_axil_bvalid) @(negedge clk);
     @(negedge clk);
     s_axil_bready = 0;
@@ -1426,7 +1528,7 @@ module tb_cmd
     // A write clears exactly the counters that are not levels
     for (int c = 0; c < HOT_COUNTERS; c++) begin
       foreach (pulses_before[i]) pulses_before[i] = u_hot.clear_pulses[i];
-      wr(REG_HOT_LOOKUPS + 12'(4 * c), $urandom, 4'($urandom));
+      wr(hot_count_addr(c), $urandom, 4'($urandom));
       wait_cycles(3);
       if (CLEARABLE[c]) begin
         check(u_hot.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
@@ -1455,7 +1557,7 @@ module tb_cmd
     u_hot.count_increment = 1;
     for (int c = 0; c < HOT_COUNTERS; c++) begin
       if (!CLEARABLE[c]) continue;
-      wr(REG_HOT_LOOKUPS + 12'(4 * c), 0);
+      wr(hot_count_addr(c), 0);
       hot_count_check(c, "counter counting after its clear");
       check(u_hot.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_hot.last_clear_cycle[c]),
             $sformatf(
@@ -1515,6 +1617,203 @@ module tb_cmd
     check(!hot_inject_arm, "arm output after the flip");
   endtask
 
+  // Gradient unit counters and the accumulator injection register
+  task automatic grad_count_check(input int c, input string what);
+    logic [31:0] data;
+    rd(REG_GRAD_CONTRIB + 12'(4 * c), data);
+    check(data == u_grad.history[c][last_ar_cycle%64], $sformatf(
+          "%s: gradient counter %0d read %h, stand-in held %h at the read",
+          what,
+          c,
+          data,
+          u_grad.history[c][last_ar_cycle%64]
+          ));
+  endtask
+
+  task automatic test_grad_registers();
+    int pulses_before[GRAD_COUNTERS];
+    grad_inject_t expected;
+    $display("cmd: gradient unit counters, GRAD_INJECT and BUILD3");
+    rd_check(REG_BUILD3, BUILD3_VALUE, "BUILD3");
+
+    // Reads of every counter in grad_cnt_e order
+    @(negedge clk);
+    for (int c = 0; c < GRAD_COUNTERS; c++) u_grad.counter[c] = $urandom;
+    wait_cycles(2);
+    for (int c = 0; c < GRAD_COUNTERS; c++) grad_count_check(c, "counter read");
+
+    // A write clears its own counter and no other, whatever its data and strobes
+    for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      foreach (pulses_before[i]) pulses_before[i] = u_grad.clear_pulses[i];
+      wr(REG_GRAD_CONTRIB + 12'(4 * c), $urandom, 4'($urandom));
+      wait_cycles(3);
+      check(u_grad.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
+            "gradient counter %0d clear pulse in cycle %0d for a write taken in cycle %0d",
+            c,
+            u_grad.last_clear_cycle[c],
+            last_wr_cycle
+            ));
+      for (int i = 0; i < GRAD_COUNTERS; i++) begin
+        check(u_grad.clear_pulses[i] - pulses_before[i] == ((i == c) ? 1 : 0), $sformatf(
+              "gradient counter %0d got %0d clear pulses from a write to counter %0d",
+              i,
+              u_grad.clear_pulses[i] - pulses_before[i],
+              c
+              ));
+      end
+      grad_count_check(c, "counter after its write");
+      check(u_grad.counter[c] == 0, $sformatf("gradient counter %0d not cleared", c));
+    end
+
+    // Counting every cycle, the clear wins in its own cycle
+    @(negedge clk);
+    for (int c = 0; c < GRAD_COUNTERS; c++) u_grad.counter[c] = 32'(1000 * c);
+    u_grad.count_increment = 1;
+    for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      wr(REG_GRAD_CONTRIB + 12'(4 * c), 0);
+      grad_count_check(c, "counter counting after its clear");
+      check(u_grad.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_grad.last_clear_cycle[c]),
+            $sformatf(
+            "gradient counter %0d read %0d cycles after its clear holds %0d",
+            c,
+            last_ar_cycle - u_grad.last_clear_cycle[c],
+            u_grad.history[c][last_ar_cycle%64]
+            ));
+    end
+    u_grad.count_increment = 0;
+    @(negedge clk);
+    for (int c = 0; c < GRAD_COUNTERS; c++) u_grad.counter[c] = '0;
+
+    // Every field of GRAD_INJECT, with the gaps reading zero
+    wr(REG_GRAD_INJECT, 32'hFFFF_FFFF);
+    rd_check(REG_GRAD_INJECT, 32'h007F_7F7F, "GRAD_INJECT every field");
+    expected = '{codeword: 5'h1F, two: 1'b1, bit1: 7'h7F, bit0: 7'h7F};
+    check(grad_inject_arm && (grad_inject == expected), "accumulator injection outputs");
+    wr(REG_GRAD_INJECT, 32'h0025_4A13);
+    rd_check(REG_GRAD_INJECT, 32'h0025_4A13, "GRAD_INJECT fields");
+    expected = '{codeword: 5'd9, two: 1'b0, bit1: 7'h4A, bit0: 7'h13};
+    check(grad_inject_arm && (grad_inject == expected),
+          "accumulator injection outputs after a write");
+
+    // The flip clears ARM and nothing else
+    @(negedge clk);
+    u_grad.done_pulse = 1;
+    @(negedge clk);
+    u_grad.done_pulse = 0;
+    rd_check(REG_GRAD_INJECT, 32'h0024_4A13, "ARM cleared by the flip");
+    check(!grad_inject_arm && (grad_inject == expected),
+          "accumulator injection outputs after the flip");
+    wr(REG_GRAD_INJECT, 32'h0003_0000, 4'b0100);
+    rd_check(REG_GRAD_INJECT, 32'h0003_4A13, "GRAD_INJECT byte strobe");
+    expected = '{codeword: 5'd0, two: 1'b1, bit1: 7'h4A, bit0: 7'h13};
+    check(grad_inject_arm && (grad_inject == expected),
+          "accumulator injection outputs after the strobed write");
+
+    // A write in the cycle of the flip wins, whether it sets ARM or not
+    wr(REG_GRAD_INJECT, 32'h0000_0000);
+    wr_inject_with_done(32'h0049_0305, 1);
+    rd_check(REG_GRAD_INJECT, 32'h0049_0305, "write wins over the flip");
+    check(grad_inject_arm, "arm output after the write met the flip");
+    wr_inject_with_done(32'h0048_0305, 1);
+    rd_check(REG_GRAD_INJECT, 32'h0048_0305, "disarming write with the flip");
+    check(!grad_inject_arm, "arm output after a disarming write met the flip");
+    wr(REG_GRAD_INJECT, 32'h0001_0000);
+    @(negedge clk);
+    u_grad.done_pulse = 1;
+    @(negedge clk);
+    u_grad.done_pulse = 0;
+    rd_check(REG_GRAD_INJECT, 32'h0000_0000, "ARM cleared after a plain arm");
+    check(!grad_inject_arm, "arm output after the flip");
+
+    // The cache injection register is untouched by all of this
+    rd_check(REG_HOT_INJECT, 32'h0000_0000, "HOT_INJECT after GRAD_INJECT writes");
+  endtask
+
+  // Backward jobs between gather, pin and unpin jobs that drain slowly
+  function automatic job_c backward_job(int t_max);
+    job_c j = new_job(t_max);
+    make_backward(j);
+    return j;
+  endfunction
+
+  task automatic test_backward();
+    $display("cmd: backward jobs between gather, pin and unpin jobs");
+    set_knobs_fast();
+    ow_end_min = 100;
+    ow_end_max = 250;
+    creq_ready_pct = 70;
+    hot_end_max = 60;
+    grad_ready_pct = 30;
+    idx_hold_max = 100;
+    configure_ring(64'h0000_0000_1000_0000, 24);
+    popper_on = 1;
+    for (int rep = 0; rep < 3; rep++) begin
+      job_c pin = new_job(4);
+      make_barrier(pin, 1);
+
+      // Gather, backward, gather
+      submit(new_job(6));
+      submit(backward_job(6));
+      submit(new_job(6));
+
+      // Pin, backward, then two backward jobs in a row and an unpin-all between them
+      submit(pin);
+      submit(backward_job(6));
+      submit(backward_job(F_MAX - 1));
+      begin
+        job_c unpin_all = new_job(4);
+        make_barrier(unpin_all, 3);
+        submit(unpin_all);
+      end
+      submit(backward_job(3));
+      submit(new_job(6));
+      doorbell();
+      drain("backward jobs");
+    end
+
+    // Rejected backward jobs behind slow gathers, each followed by a gather
+    begin
+      fault_e faults[7] = '{
+          F_BW_FORMAT,
+          F_BW_FORMAT_7,
+          F_BW_BATCH_ZERO,
+          F_BW_MODE_3,
+          F_BW_ENTRY_DIM,
+          F_DESC_READ,
+          F_TABLE_READ_LAST
+      };
+      foreach (faults[i]) begin
+        job_c j = new_job(5);
+        submit(new_job(4));
+        make_backward(j);
+        apply_fault(j, faults[i]);
+        submit(j, faults[i]);
+        check(j.rejected, $sformatf("model outcome for backward fault %s", faults[i].name()));
+        if (j.backward) cov_bw_rejected++;
+        submit(new_job(4));
+      end
+      doorbell();
+      drain("rejected backward jobs");
+    end
+
+    // Ignored fields of an accepted backward job
+    begin
+      fault_e faults[2] = '{F_BW_OUT_IGNORED, F_BW_FLAGS_IGNORED};
+      foreach (faults[i]) begin
+        job_c j = new_job(5);
+        apply_fault(j, faults[i]);
+        submit(new_job(4));
+        submit(j);
+        check(!j.rejected && j.backward, $sformatf(
+              "model outcome for backward fault %s", faults[i].name()));
+      end
+      doorbell();
+      drain("backward jobs with ignored fields");
+    end
+    popper_stop();
+    set_knobs_fast();
+  endtask
+
   // Pin and unpin jobs between gather jobs that drain slowly
   task automatic test_barriers();
     int kinds[10] = '{0, 0, 1, 0, 2, 0, 3, 0, 1, 0};
@@ -1543,7 +1842,7 @@ module tb_cmd
           F_LIST_BATCH_ZERO,
           F_LIST_ALIGN,
           F_LIST_HIGH,
-          F_KIND_4,
+          F_KIND_5,
           F_KIND_255,
           F_FLAG_7,
           F_FLAG_6
@@ -1553,7 +1852,7 @@ module tb_cmd
         submit(new_job(4));
         apply_fault(j, faults[i]);
         submit(j);
-        if (faults[i] inside {F_KIND_4, F_KIND_255}) begin
+        if (faults[i] inside {F_KIND_5, F_KIND_255}) begin
           check(j.rejected && !j.barrier && (j.err == ERR_DESC_INVALID), $sformatf(
                 "model outcome for %s", faults[i].name()));
           cov_kind_rejected++;
@@ -1709,7 +2008,9 @@ module tb_cmd
     test_cycle();
     test_ecc_stray();
     test_hot_registers();
+    test_grad_registers();
     test_barriers();
+    test_backward();
     test_hot_stop();
     test_random("random jobs", 1500);
     test_reset_mid_traffic();
@@ -1740,7 +2041,13 @@ module tb_cmd
     check(cov_bar_behind > 0, "no pin or unpin job fetched while gather jobs drained");
     check(cov_hot_reads > 0, "no fill engine read");
     check(cov_hot_creq_stall > 0, "no stalled fill engine read");
-    check(cov_kind_rejected > 0, "no descriptor kind above 3");
+    check(cov_kind_rejected > 0, "no descriptor kind above 4");
+    $display(
+        "cmd: coverage: %0d backward jobs sent on, %0d rejected, %0d fetched behind other jobs",
+        cov_bw_jobs, cov_bw_rejected, cov_bw_behind);
+    check(cov_bw_jobs > 0, "no backward job reached the gradient unit");
+    check(cov_bw_rejected > 0, "no rejected backward job");
+    check(cov_bw_behind > 0, "no backward job fetched while other jobs drained");
 
     $display("cmd: %0d checks, %0d errors", checks, errors);
     if (errors != 0) begin

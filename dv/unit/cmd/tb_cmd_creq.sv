@@ -96,6 +96,8 @@ module tb_cmd_creq
         check(creq.len == 0, $sformatf("descriptor read of %0d beats", int'(creq.len) + 1));
         check(!barrier_in_flight, $sformatf(
               "descriptor read %h while a pin or unpin job is in flight", creq.addr));
+        check(!backward_in_flight, $sformatf(
+              "descriptor read %h while a backward job is in flight", creq.addr));
         if (fetch_q.size() == 0) begin
           fail($sformatf("descriptor read %h with no job in the ring", creq.addr));
         end else begin
@@ -118,6 +120,11 @@ module tb_cmd_creq
           end else begin
             ow_q.push_back(job);
             if (!job.rejected) idx_q.push_back(job);
+            if (job.backward) begin
+              if (fetched_count > ended_count) cov_bw_behind++;
+              backward_in_flight = 1;
+              if (!job.rejected) grad_q.push_back(job);
+            end
           end
           fetched_count++;
           check(fetched_count - ended_count <= MAX_JOBS, $sformatf(
@@ -145,6 +152,16 @@ module tb_cmd_creq
           if (!tbl_owner.exists(l)) begin
             fail($sformatf("control read of line %h outside every valid table array", l << 6));
           end else begin
+            job_c owner;
+            owner = jobs_by_id[tbl_owner[l]];
+            if (owner.backward) begin
+              check(ended_count == owner.ordinal && tb_cycle >= last_ow_end_cycle + 2, $sformatf(
+                    "backward job %0d table line %h read with %0d jobs in flight",
+                    owner.id,
+                    l << 6,
+                    fetched_count - ended_count
+                    ));
+            end
             tbl_reads[l] = tbl_reads.exists(l) ? tbl_reads[l] + 1 : 1;
             check(tbl_reads[l] == 1, $sformatf("table line %h read %0d times", l << 6, tbl_reads[l]
                   ));

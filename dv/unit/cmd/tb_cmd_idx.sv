@@ -50,23 +50,20 @@ module tb_cmd_idx
           fail("index fetch job token with no accepted job expected");
         end else begin
           exp = idx_q.pop_front();
+          exp.idx_taken = 1;
           check(job.job == JOB_W'(exp.slot), $sformatf(
                 "index fetch job %0d in slot %0d, expected slot %0d", exp.id, job.job, exp.slot));
           check(!job.rejected && (job.err == ERR_NONE), $sformatf(
                 "index fetch job %0d marked rejected", exp.id));
-          check(job.batch == exp.desc.batch, $sformatf("job %0d batch", exp.id));
-          check(job.last_feature == FEAT_W'(exp.desc.tables), $sformatf(
-                "job %0d last feature", exp.id));
-          check(job.dim == DIM_W'(exp.desc.dim / 16 - 1), $sformatf("job %0d dim", exp.id));
-          check(job.mode == mode_e'(exp.desc.flags[1:0]), $sformatf("job %0d mode", exp.id));
-          check(
-              {job.hot_lookup, job.dense_bf16, job.dense_first, job.out_bf16, job.idx64} ==
-                    exp.desc.flags[6:2],
-              $sformatf("job %0d flags", exp.id));
-          check(job.dense_addr == exp.desc.dense_addr[47:0], $sformatf(
-                "job %0d dense address", exp.id));
-          check(job.out_addr == exp.desc.out_addr[47:0], $sformatf("job %0d output address", exp.id
-                ));
+          check(token_diff(job, exp) == "", $sformatf(
+                "index fetch job %0d token: %s differs", exp.id, token_diff(job, exp)));
+          if (exp.backward) begin
+            check(fetched_count - ended_count == 1, $sformatf(
+                  "backward job %0d sent to the index fetch with %0d jobs in flight",
+                  exp.id,
+                  fetched_count - ended_count
+                  ));
+          end
           check(half_free_q[job.table_half], $sformatf(
                 "job %0d handed over half %0d that is not free", exp.id, job.table_half));
           foreach (exp.entries[t]) begin

@@ -39,15 +39,8 @@ module tb_cmd_ow
         check(job.err == exp.err, $sformatf(
               "job %0d error %0d, expected %0d", exp.id, job.err, exp.err));
         if (!exp.rejected) begin
-          check(
-              job.batch == exp.desc.batch && job.out_addr == exp.desc.out_addr[47:0] &&
-                job.last_feature == FEAT_W'(exp.desc.tables) &&
-                job.dim == DIM_W'(exp.desc.dim / 16 - 1) &&
-                job.mode == mode_e'(exp.desc.flags[1:0]) &&
-                {job.dense_bf16, job.dense_first, job.out_bf16, job.idx64} == exp.desc.flags[5:2] &&
-                job.hot_lookup == exp.desc.flags[6] &&
-                job.dense_addr == exp.desc.dense_addr[47:0],
-              $sformatf("output writer job %0d fields differ", exp.id));
+          check(token_diff(job, exp) == "", $sformatf(
+                "output writer job %0d token: %s differs", exp.id, token_diff(job, exp)));
 
           // Every table line of an accepted job was read once
           foreach (exp.entries[t]) begin
@@ -66,6 +59,11 @@ module tb_cmd_ow
     end
   end
 
+  // An accepted backward job ends only after the index fetch and the gradient unit took it
+  function automatic bit end_allowed(job_c j);
+    return !j.backward || j.rejected || (j.idx_taken && j.grad_taken);
+  endfunction
+
   // Return job ends in order
   always @(negedge clk) begin
     end_last_cycle = end_valid;
@@ -74,7 +72,7 @@ module tb_cmd_ow
       job_ready <= 1'b0;
     end else begin
       job_ready <= ($urandom_range(99) < ow_ready_pct);
-      if ((running.size() > 0) && (end_at[0] <= tb_cycle)) begin
+      if ((running.size() > 0) && (end_at[0] <= tb_cycle) && end_allowed(running[0])) begin
         job_c  exp;
         jend_t e;
         exp = running.pop_front();
@@ -106,6 +104,7 @@ module tb_cmd_ow
         last_ow_end_cycle = tb_cycle;
         cq_q.push_back(exp);
         ended_count++;
+        if (exp.backward) backward_in_flight = 0;
         if (end_last_cycle) cov_end_back_to_back++;
         end_valid <= 1'b1;
         end_token <= e;

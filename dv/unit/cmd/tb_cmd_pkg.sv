@@ -48,6 +48,7 @@ package tb_cmd_pkg;
   int hot_end_min = 0;
   int hot_end_max = 40;
   int hot_max_lines = 24;
+  int grad_ready_pct = 100;
 
   // Descriptor and table entry as software writes them
   typedef struct {
@@ -120,6 +121,7 @@ package tb_cmd_pkg;
     // Expected from the specification
     bit desc_ok;
     bit barrier;
+    bit backward;
     bit rejected;
     err_e err;
     logic [31:0] tag;
@@ -129,6 +131,8 @@ package tb_cmd_pkg;
     int ordinal;
     u64_t start_stamp;
     bit fetched;
+    bit idx_taken;
+    bit grad_taken;
 
     // Expected completion entry, with a range for an end stamp the specification leaves open
     logic [CQ_ERR_KINDS-1:0] cq_errs;
@@ -142,6 +146,8 @@ package tb_cmd_pkg;
     function new(int id);
       this.id = id;
       this.fetched = 0;
+      this.idx_taken = 0;
+      this.grad_taken = 0;
     endfunction
 
     // Outcome by the descriptor check rules
@@ -152,9 +158,13 @@ package tb_cmd_pkg;
       desc_bad = (desc.batch == 0) || (desc.tables == 0) || (int'(desc.tables) > f_max - 1) ||
           (desc.dim % 16 != 0) || (desc.dim < 16) || (int'(desc.dim) > d_max) ||
           (desc.flags[1:0] == 2'd3) || desc.flags[7] || !addr_ok(desc.dense_addr) ||
-          !addr_ok(desc.out_addr) || !addr_ok(desc.table_addr);
-      desc_ok = 0;
-      barrier = 0;
+          !addr_ok(desc.table_addr);
+
+      // A backward job ignores its output address
+      if (desc.kind != 4 && !addr_ok(desc.out_addr)) desc_bad = 1;
+      desc_ok  = 0;
+      barrier  = 0;
+      backward = 0;
 
       // A failed read leaves the kind unknown
       if (mem_err.exists(desc_line)) begin
@@ -164,14 +174,17 @@ package tb_cmd_pkg;
         return;
       end
       tag = desc.tag;
-      if (desc.kind > 3) begin
+      if (desc.kind > 4) begin
         rejected = 1;
         err = ERR_DESC_INVALID;
         return;
       end
 
+      // A backward job holds the fetch even when it is rejected
+      backward = (desc.kind == 4);
+
       // Pin and unpin jobs, unpin-all is never rejected
-      if (desc.kind != 0) begin
+      if (desc.kind != 0 && !backward) begin
         barrier = 1;
         rejected = (desc.kind != 3) && ((desc.batch == 0) || !addr_ok(desc.table_addr));
         err = rejected ? ERR_DESC_INVALID : ERR_NONE;
@@ -194,13 +207,35 @@ package tb_cmd_pkg;
                 e.offset_addr
             ) || ((desc.flags[1:0] == 2'd2) && !addr_ok(
                 e.weight_addr
-            )))
+            )) || (backward && (e.format != 0)))
           table_bad = 1;
       end
       rejected = table_read_bad || table_bad;
       err = table_read_bad ? ERR_DESC : (table_bad ? ERR_DESC_INVALID : ERR_NONE);
     endfunction
   endclass
+
+  // First field of a job token that differs from the descriptor, or an empty string. A
+  // backward job's output fields are ignored, and it never looks rows up in the cache.
+  function automatic string token_diff(job_t job, job_c exp);
+    if (job.batch != exp.desc.batch) return "batch";
+    if (job.last_feature != FEAT_W'(exp.desc.tables)) return "last feature";
+    if (job.dim != DIM_W'(exp.desc.dim / 16 - 1)) return "dim";
+    if (job.mode != mode_e'(exp.desc.flags[1:0])) return "mode";
+    if (job.idx64 != exp.desc.flags[2]) return "index width";
+    if (job.dense_bf16 != exp.desc.flags[5]) return "dense format";
+    if (job.dense_addr != exp.desc.dense_addr[47:0]) return "dense address";
+    if (job.backward != exp.backward) return "backward flag";
+    if (exp.backward) begin
+      if (job.hot_lookup) return "cache lookup of a backward job";
+    end else begin
+      if (job.hot_lookup != exp.desc.flags[6]) return "cache lookup";
+      if (job.out_bf16 != exp.desc.flags[3]) return "output format";
+      if (job.dense_first != exp.desc.flags[4]) return "dense-first flag";
+      if (job.out_addr != exp.desc.out_addr[47:0]) return "output address";
+    end
+    return "";
+  endfunction
 
   // Jobs on their way through the stand-ins, oldest first
   job_c fetch_q[$];
@@ -209,9 +244,12 @@ package tb_cmd_pkg;
   job_c cq_q[$];
   job_c hot_q[$];
   job_c bar_reject_q[$];
+  job_c grad_q[$];
+  job_c jobs_by_id[int];
 
   // Pin and unpin jobs in flight and the fill engine stand-in's reads
   bit barrier_in_flight = 0;
+  bit backward_in_flight = 0;
   bit hot_running = 0;
   bit hot_offer_valid = 0;
   creq_t hot_offer;
@@ -242,6 +280,9 @@ package tb_cmd_pkg;
   int cov_hot_reads = 0;
   int cov_hot_creq_stall = 0;
   int cov_kind_rejected = 0;
+  int cov_bw_jobs = 0;
+  int cov_bw_rejected = 0;
+  int cov_bw_behind = 0;
 
   // Job counters since the last reset
   int fetched_count = 0;
@@ -256,7 +297,9 @@ package tb_cmd_pkg;
     cq_q.delete();
     hot_q.delete();
     bar_reject_q.delete();
+    grad_q.delete();
     barrier_in_flight = 0;
+    backward_in_flight = 0;
     hot_running = 0;
     hot_reads_taken = 0;
     hot_reads_seen = 0;

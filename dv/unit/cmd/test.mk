@@ -6,13 +6,14 @@ CMD_DIR     := dv/unit/cmd
 CMD_BUILD   := $(BUILD)/cmd
 CMD_SEEDS   := 1 2
 CMD_SMALL   := -GNUM_RD_PORTS=1 -GIDS_PER_PORT=4 -GARRAY_N=8 -GD_MAX=64 -GF_MAX=16 \
-               -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512
+               -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512 -GGRAD_WORDS=64 -GGRAD_SETS=32
 CMD_RTL     := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_ram_1r1w.sv rtl/fsh_rst_sync.sv \
                rtl/fsh_cmd_regs.sv rtl/fsh_cmd_fetch.sv rtl/fsh_cmd.sv
 CMD_CHK     := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_ram_1r1w_chk.sv dv/chk/fsh_cmd_regs_chk.sv \
                dv/chk/fsh_cmd_fetch_chk.sv dv/chk/fsh_cmd_chk.sv
 CMD_TB      := $(CMD_DIR)/tb_cmd_pkg.sv $(CMD_DIR)/tb_cmd_creq.sv $(CMD_DIR)/tb_cmd_idx.sv \
-               $(CMD_DIR)/tb_cmd_ow.sv $(CMD_DIR)/tb_cmd_hot.sv $(CMD_DIR)/tb_cmd.sv
+               $(CMD_DIR)/tb_cmd_ow.sv $(CMD_DIR)/tb_cmd_hot.sv $(CMD_DIR)/tb_cmd_grad.sv \
+               $(CMD_DIR)/tb_cmd.sv
 
 # The runs take seconds and each build minutes, so the C++ is compiled without
 # optimization, and the testbench's loops stay rolled.
