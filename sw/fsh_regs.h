@@ -12,6 +12,7 @@
 #define FSH_BUILD2          0x00Cu
 #define FSH_CTRL            0x010u
 #define FSH_STATUS          0x014u
+#define FSH_BUILD3          0x018u
 #define FSH_RING_BASE_LO    0x020u
 #define FSH_RING_BASE_HI    0x024u
 #define FSH_RING_SIZE       0x028u
@@ -40,10 +41,20 @@
 #define FSH_HOT_ECC_UNCORR  0x0A4u
 #define FSH_HOT_TAG_PARITY  0x0A8u
 #define FSH_HOT_INJECT      0x0ACu
+#define FSH_GRAD_CONTRIB    0x0B0u
+#define FSH_GRAD_MERGED     0x0B4u
+#define FSH_GRAD_ROWS       0x0B8u
+#define FSH_GRAD_GROUPS     0x0BCu
+#define FSH_GRAD_ECC_CORR   0x0C0u
+#define FSH_GRAD_ECC_UNCORR 0x0C4u
+#define FSH_GRAD_STALLS     0x0C8u
+#define FSH_GRAD_HOLDS      0x0CCu
+#define FSH_GRAD_INJECT     0x0D0u
+#define FSH_HOT_UPDATED     0x0D4u
 
 #define FSH_ID_VALUE        0x46534801u
 
-/* BUILD0, BUILD1 and BUILD2 fields */
+/* BUILD0 to BUILD3 fields */
 #define FSH_BUILD0_NUM_RD_PORTS(v) ((v) & 0xFFu)
 #define FSH_BUILD0_IDS_PER_PORT(v) (((v) >> 8) & 0xFFu)
 #define FSH_BUILD0_ARRAY_N(v)      (((v) >> 16) & 0xFFu)
@@ -54,6 +65,9 @@
 #define FSH_BUILD2_HOT_SETS(v)     ((v) & 0xFFFu)
 #define FSH_BUILD2_HOT_WAYS(v)     (((v) >> 12) & 0xFu)
 #define FSH_BUILD2_HOT_BEATS(v)    (((v) >> 16) & 0xFFFFu)
+#define FSH_BUILD3_GRAD_WORDS(v)   ((v) & 0xFFFFu)
+#define FSH_BUILD3_GRAD_SETS(v)    (((v) >> 16) & 0xFFu)
+#define FSH_BUILD3_GRAD_WAYS(v)    (((v) >> 24) & 0xFu)
 
 /* CTRL bits */
 #define FSH_CTRL_ENABLE     (1u << 0)
@@ -85,6 +99,13 @@
 #define FSH_HOT_INJECT_TWO       (1u << 17)
 #define FSH_HOT_INJECT_TARGET(t) (((uint32_t)(t) & 0x3u) << 18)
 #define FSH_HOT_INJECT_WORD(w)   (((uint32_t)(w) & 0x7u) << 20)
+
+/* GRAD_INJECT fields */
+#define FSH_GRAD_INJECT_BIT0(b)     ((uint32_t)(b) & 0x7Fu)
+#define FSH_GRAD_INJECT_BIT1(b)     (((uint32_t)(b) & 0x7Fu) << 8)
+#define FSH_GRAD_INJECT_ARM         (1u << 16)
+#define FSH_GRAD_INJECT_TWO         (1u << 17)
+#define FSH_GRAD_INJECT_CODEWORD(c) (((uint32_t)(c) & 0x1Fu) << 18)
 
 enum fsh_hot_target {
   FSH_HOT_TARGET_DATA = 0,
@@ -127,7 +148,8 @@ enum fsh_kind {
   FSH_KIND_GATHER = 0,
   FSH_KIND_PIN = 1,
   FSH_KIND_UNPIN = 2,
-  FSH_KIND_UNPIN_ALL = 3
+  FSH_KIND_UNPIN_ALL = 3,
+  FSH_KIND_BACKWARD = 4
 };
 
 /* Descriptor flags, bit 7 must be zero */
@@ -139,7 +161,10 @@ enum fsh_kind {
 #define FSH_FLAG_HOT_LOOKUP   (1u << 6)
 
 /* Job descriptor, 64 bytes, little-endian. A pin or unpin job uses tag, batch
-   (list entries), kind and table_addr (list address) only. */
+   (list entries), kind and table_addr (list address) only. A backward job
+   takes the gradient matrix in dense_addr, its format in FSH_FLAG_DENSE_BF16,
+   and ignores out_addr, FSH_FLAG_OUT_BF16, FSH_FLAG_DENSE_FIRST and
+   FSH_FLAG_HOT_LOOKUP. */
 struct fsh_job_desc {
   uint32_t tag;
   uint16_t batch;
