@@ -11,10 +11,12 @@ job's completion entry and raises ``irq``. Pin and unpin jobs take a shorter
 path: the command processor hands them to the hot-row cache (``fsh_hot``) once
 every earlier job has completed, lends the cache's fill engine its control
 read channel while the job runs, and writes the completion entry from the
-cache's job end. The behaviour seen at the registers is specified in the
+cache's job end. A backward job waits in the same way, then loads its table
+array and goes to the index fetch, the output writer and the gradient unit
+(``fsh_grad``). The behaviour seen at the registers is specified in the
 interface specification, sections Registers, Descriptor ring, Completion queue
-and interrupt, Descriptor checks and Pinned hot-row cache. This section
-describes how the unit meets it.
+and interrupt, Descriptor checks, Pinned hot-row cache and Backward
+scatter-add. This section describes how the unit meets it.
 
 The unit is built from three modules.
 
@@ -23,10 +25,11 @@ Module              Contents
 ==================  ============================================================
 ``fsh_cmd``         job slots, job-end capture, completion queue, jobs in flight,
                     pin and unpin job sequence, control read channel select
-``fsh_cmd_regs``    AXI4-Lite slave, register file, cycle counter, scratchpad and
-                    cache ECC controls, cache counters
+``fsh_cmd_regs``    AXI4-Lite slave, register file, cycle counter, scratchpad,
+                    cache and accumulator ECC controls, cache and gradient
+                    unit counters
 ``fsh_cmd_fetch``   ring fetch, descriptor kind and checks, table array loader,
-                    job token queues
+                    backward job hold, job token queues
 ==================  ============================================================
 
 Job pipeline
@@ -39,8 +42,8 @@ the previous job's table array loads.
 #. The fetch launches a descriptor read when ``ENABLE`` is set, ``STOP`` is
    clear, ``RING_HEAD`` differs from ``RING_TAIL``, fewer than four jobs are in
    flight, the completion queue entries plus the jobs in flight are fewer
-   than 16, no other descriptor read is outstanding and no pin or unpin job
-   is in flight. The job takes the next job slot in round-robin order, and
+   than 16, no other descriptor read is outstanding and no pin, unpin or
+   backward job is in flight. The job takes the next job slot in round-robin order, and
    ``RING_HEAD`` advances. From this cycle on the job counts as in flight.
 #. The read leaves through a request register on ``cmd_issue_creq``. The
    issuer raises ``issue_cmd_ar_valid`` with the read's tag in the cycle
@@ -69,8 +72,9 @@ the previous job's table array loads.
    ``fmt_e``.
 #. When all T beats have arrived, the loader pushes the job token into the
    output writer queue and, for an accepted job, also into the index fetch
-   queue. Both are flop FIFOs whose outputs drive ``cmd_ow_job`` and
-   ``cmd_idx_job``.
+   queue, and for an accepted backward job into the gradient unit queue as
+   well. These are flop FIFOs whose outputs drive ``cmd_ow_job``,
+   ``cmd_idx_job`` and ``cmd_grad_job``.
 #. The job end from the output writer (``ow_cmd_end``) is registered. In
    the next cycle the completion entry is formed from the job end, the
    slot's tag and the slot's start stamp, and is pushed into the completion
@@ -167,6 +171,41 @@ Port                       Dir  Meaning
 ``hot_cmd_inject_done``    in   the flip has been applied, clears ``ARM``
 =========================  ===  ===============================================
 
+Backward jobs
+-------------
+
+A descriptor of ``kind`` 4 is a backward job. It is checked by the gather
+rules except that ``out_addr`` is not checked, and every table entry must
+also have format code 0 (FP32). Like a pin or unpin descriptor, a backward
+descriptor that has been read stops the fetch until its completion entry is
+written. The fetch lifts this hold when a completion entry is written with
+one job in flight, because that job can only be the backward job.
+
+An accepted backward job waits at the loader, before it claims a table RAM
+half, until it is the only job in flight. It then loads its table array and
+sends its tokens exactly as a gather job does, so the wait also keeps its
+table reads behind the completion entries of all earlier jobs. Its token
+has ``backward`` set, and ``out_bf16``, ``dense_first``, ``hot_lookup`` and
+``out_addr`` cleared, because a backward job ignores them. ``dense_addr`` is
+the ``dY`` address and ``dense_bf16`` its format. The same token goes to the
+index fetch, the output writer and the gradient unit. A backward job that
+fails its checks sends only the rejected token to the output writer, and its
+start and end stamps follow the gather rules.
+
+=========================  ===  ===============================================
+Port                       Dir  Meaning
+=========================  ===  ===============================================
+``cmd_grad_job_valid``     out  accepted backward job, from a two-entry FIFO
+``grad_cmd_job_ready``     in   gradient unit takes the job
+``cmd_grad_job``           out  ``job_t`` with ``backward`` set
+``grad_cmd_count``         in   gradient unit counters in ``grad_cnt_e`` order
+``cmd_grad_count_clear``   out  one-cycle clear pulse per counter
+``cmd_grad_inject_arm``    out  ``GRAD_INJECT.ARM``
+``cmd_grad_inject``        out  ``grad_inject_t`` from the other
+                                ``GRAD_INJECT`` fields
+``grad_cmd_inject_done``   in   the flip has been applied, clears ``ARM``
+=========================  ===  ===============================================
+
 Control reads
 -------------
 
@@ -206,7 +245,12 @@ synchronized reset is released is accepted at the next edge.
 ``BUILD2`` returns the ``HOT_SETS``, ``HOT_WAYS`` and ``HOT_BEATS``
 parameters of ``fsh_cmd``, which the top level sets to those of ``fsh_hot``.
 The cache counter registers return ``hot_cmd_count`` as sampled at the read
-address handshake, and the unit holds no copy of them.
+address handshake, and the unit holds no copy of them. ``HOT_UPDATED`` is
+the eighth cache counter (``HOT_CNT_UPDATED``), placed at 0x0D4 after the
+gradient unit registers. ``BUILD3`` returns the ``GRAD_WORDS``,
+``GRAD_SETS`` and ``GRAD_WAYS`` parameters of ``fsh_cmd``, which the top
+level sets to those of ``fsh_grad``, and the ``GRAD_*`` counter registers
+return ``grad_cmd_count`` in the same way.
 
 The cycle counter is 64 bits, built from two 32-bit halves. The carry into
 the upper half is prepared one cycle ahead, so both halves change at the
@@ -247,6 +291,10 @@ follows.
 * A rejected pin or unpin job waits for the earlier jobs like a valid one,
   so its completion entry follows theirs and nothing is fetched after it
   until that entry is written.
+* A backward descriptor that fails its descriptor checks does not wait for
+  the earlier jobs, because it loads nothing, but it still stops the fetch
+  until its own completion entry is written. A descriptor whose read failed
+  is a gather job rejected with ``DESC_ERR`` and does not stop the fetch.
 
 Scratchpad ECC controls
 -----------------------
@@ -276,13 +324,25 @@ the pulse, and the clear wins over an increment in that cycle.
 in the same way as the scratchpad controls. The cache pulses
 ``hot_cmd_inject_done`` when it applies the flip, which clears ``ARM`` at the
 next edge unless a ``HOT_INJECT`` write is accepted in the same cycle.
+``HOT_UPDATED`` is cleared by a write like the other clearable counters.
+
+Gradient unit counters and injection
+------------------------------------
+
+A write to any of the eight ``GRAD_*`` counter registers produces a
+one-cycle pulse on its bit of ``cmd_grad_count_clear`` (the ``grad_cnt_e``
+position) in the cycle after the write is accepted, whatever its data and
+byte strobes. ``cmd_grad_inject_arm`` and ``cmd_grad_inject`` follow the
+``GRAD_INJECT`` fields, and ``grad_cmd_inject_done`` clears ``ARM`` at the
+next edge unless a ``GRAD_INJECT`` write is accepted in the same cycle.
 
 Verification
 ============
 
 The unit test (``make test-cmd``) builds a Verilator testbench for the
 default build and for a small build (``NUM_RD_PORTS`` 1, ``IDS_PER_PORT`` 4,
-``ARRAY_N`` 8, ``D_MAX`` 64, ``F_MAX`` 16) and runs each with seeds 1 and 2,
+``ARRAY_N`` 8, ``D_MAX`` 64, ``F_MAX`` 16, ``GRAD_WORDS`` 64, ``GRAD_SETS``
+32) and runs each with seeds 1 and 2,
 from random initial state and with the bound checkers of the unit, the FIFOs
 and the RAM wrapper. The testbench drives the register slave, answers the
 control reads from a memory model with random latency, interleaving, stalls,
@@ -299,7 +359,12 @@ and that the previous job end is at least two cycles old, issues list reads
 of random tags through the unit with random stalls, takes their beats from
 the shared response bus, and returns a random job end after a random delay.
 Its counters change between clock edges and keep a history, so a register
-read is compared with the value of its own cycle.
+read is compared with the value of its own cycle. A stand-in for the
+gradient unit takes backward job tokens at random, checks each against the
+descriptor and checks that no other job is in flight, and keeps its
+counters in the same way. The output writer stand-in ends an accepted
+backward job only after the index fetch and gradient unit stand-ins have
+taken it, as the real units do.
 
 The test covers the reset values and the read and write behaviour of every
 register, a read and a write accepted in one cycle, an access in the first
@@ -321,13 +386,29 @@ unpin-all job with such fields that is not rejected, kinds 4 and 255,
 pin job is fetched and while an unpin job waits and runs, a reset with a pin
 job running followed by an access in the first cycle and further pin jobs,
 and a reset with reads, tokens and job ends outstanding, followed by 2,000
-random jobs with random faults, one in ten of them pin or unpin jobs. The
+random jobs with random faults, one in ten of them pin or unpin jobs and
+about one in fourteen backward jobs.
+
+For backward jobs it covers ``BUILD3``, every ``GRAD_*`` counter read and
+clear with the clear winning over an increment, every ``GRAD_INJECT`` field
+with byte strobes and the ``ARM`` handshake including a write in the cycle
+of the flip, backward jobs in the ring orders gather, backward, gather and
+pin, backward, backward, unpin-all, backward behind slow gather jobs,
+rejected backward jobs (a table of format 1 to 6, 7 or 255, ``batch`` zero,
+mode 3, a table ``dim`` that differs, a read error on the last table beat),
+and accepted backward jobs with a bad ``out_addr`` or with ``flags[3]``,
+``flags[4]`` and ``flags[6]`` set. The testbench checks that no descriptor
+is read while a backward job is in flight, that the table array of a
+backward job is read only after every earlier job has ended, that the
+tokens carry the descriptor fields, and that a backward job never asks for
+cache lookups. The
 carry into ``CYCLE_HI`` is reached by writing the lower counter half from the
 testbench, because it would otherwise take 2^32 cycles.
 
 The test does not reset the unit in the middle of an AXI4-Lite transfer, and
 it does not check the exact cycle at which a ``CQ_POP`` write and a new job
-end meet in the completion queue. The end stamp of a rejected pin or unpin
+end meet in the completion queue. It does not check the token fields that a
+backward job ignores. The end stamp of a rejected pin or unpin
 job is checked only against the range the specification gives. The stand-in
 does not model the cache itself, so hits, list contents and the cache's own
 counting are left to the cache's tests and the top-level test.

@@ -9,6 +9,14 @@ inside a sample, and feature 0 is the dense vector. The unit reads offsets,
 indices and weights itself over control reads on port 0 and keeps enough of
 them in flight to hide a 200-cycle read latency at one row request a cycle.
 
+A backward job (``job_t.backward`` set) is walked table-major instead: all
+bags of table 1 in sample order, then those of table 2, up to table T, with
+no dense bag. Its bag tokens and row requests go to the gradient unit
+(``fsh_grad``) on their own ports, and nothing reaches the reorder buffer or
+the issuer. Offsets, indices and weights are read and checked exactly as for
+a gather job. The command processor never lets a backward job share the
+unit with another job, so the two kinds of stream never interleave.
+
 The work is split into decoupled stages that talk through queues.
 
 ==================  ==================================================================
@@ -51,6 +59,12 @@ Port                       Dir    Type             Description
 ``idx_rob_bag_valid``      out    1                bag token
 ``rob_idx_bag_ready``      in     1
 ``idx_rob_bag``            out    ``bag_t``
+``idx_grad_bag_valid``     out    1                bag token of a backward job
+``grad_idx_bag_ready``     in     1
+``idx_grad_bag``           out    ``bag_t``
+``idx_grad_row_valid``     out    1                row request of a backward job
+``grad_idx_row_ready``     in     1
+``idx_grad_row``           out    ``rowreq_t``
 =========================  =====  ===============  ==========================================
 
 The parameters ``D_MAX`` and ``F_MAX`` are only checked at elaboration. The
@@ -105,6 +119,15 @@ per table step, in ring order. A final beat block without samples is freed
 in one step after the job's last bag, so entries always return to the ring in
 the order they were reserved.
 
+A backward job is fetched as T jobs of one table each, table after table.
+Every beat block then holds one entry, and the block descriptor names its
+table. A table's final beat block without samples directly follows the
+table's last sample block in the ring, so the walker frees both entries
+together at that block's last sample. Because the fetch runs ahead across
+table boundaries, the offsets of table t + 1 are already in flight while the
+walker finishes table t, and the 16 offset tags keep up to 256 INT32 samples
+or 128 INT64 samples of offsets ahead of the walker.
+
 Bag walk
 ========
 
@@ -118,6 +141,9 @@ An offset is out of range when it is negative or, for INT64, at or above
 meaning. The bag is poisoned with ``OFFSET_ERR`` when a good offset is out
 of range or both are good and decrease, and otherwise with ``RD_ERR`` when
 either offset came from a failed read. A poisoned bag has no rows.
+
+In a backward job the walker takes one step per sample, for the table of
+the current block, and never a dense step.
 
 For every bag the walker queues a bag record for the token stage. For the
 dense vector and for every bag with rows it also queues a row record, and for
@@ -149,7 +175,10 @@ lay between them, so the new range starts exactly where the held beat left
 off. If the new range starts inside a beat, it reads from the held slot and
 only the beats after it are fetched. With 4-byte indices and short bags most
 bags then need no read at all. A table keeps at most one held slot, and the
-first range of a job frees every held slot of earlier jobs.
+first range of a job frees every held slot of earlier jobs. The first bag
+of a backward job is a table bag, so its range itself marks the job's start.
+In table-major order consecutive ranges of a table follow each other
+directly, and a table's held slot stays until the job ends.
 
 The read issue logic also merges ranges that follow each other in memory,
 which happens with one table, into longer reads. A pending run of beats
@@ -219,6 +248,13 @@ index that is negative, at or above 2^32 or at or above ``rows`` gives
 ``IDX_RANGE``, and only a good index in range with a failed weight read
 gives ``RD_ERR``. A poisoned row request carries the address fields of row 0
 of its table and weight 1.0, so its fields never depend on bad data.
+
+A backward job's rows are FP32 rows of a destination table, so ``addr`` is
+``base + index * 4D``, ``beats`` is D/16 and ``hot_lookup`` is clear (the
+command processor clears the job's flag). Every row request carries the
+job's backward flag through the output FIFO, which selects ``idx_grad_row``
+or ``idx_issue_row`` at its output. The bag token stage does the same in its
+skid buffer.
 
 The last row of a bag is issued only after the bag's token has left the
 unit. The token stage pulses once for every token with rows, and the row
@@ -308,6 +344,9 @@ Case                                                               Rows a cycle
 32 lookups a bag, 8 tables, an INT32 job then an INT64 weighted    0.9998
 1 lookup a bag, 63 tables, INT32                                   0.93
 8 lookups a bag, 63 tables, INT64                                  0.60
+backward, 32 lookups a bag, 8 tables, weighted, INT32              1.0000
+backward, 32 lookups a bag, 8 tables, weighted, INT64              1.0000
+backward, 1 lookup a bag, 63 tables, INT32                         0.9998
 =================================================================  ============
 
 Other sizes run as suites named ``sweepT_L_W`` (T tables, L lookups a bag,
@@ -338,7 +377,9 @@ predicts every bag token and row request from the interface specification.
 The testbench answers control reads from a memory with a set latency, random
 extra delay, reordering and interleaving of beats, ready stalls and response
 gaps, and returns zero data with an error on the chosen beats. It loads the
-table halves and sends jobs as the command processor would, stalls both
+table halves and sends jobs as the command processor would, a backward job
+only once every earlier job has left the unit and the next job only once
+the backward job has, stalls both
 outputs at random, and compares both streams field by field. It also checks
 that the last row of a bag never leaves before the bag token, that a table
 half stays busy until the job's last row and comes free soon after, that
@@ -368,6 +409,16 @@ Suite              Content
                    that the second job's first offset read comes before the first
                    job's last row request
 ``sweep``          rate measurements at 63 tables, printed only
+``backward``       22 jobs per seed, 14 to 17 of them backward between gather jobs,
+                   with T = 1 and T up to 63, B up to 300, empty bags, decreasing and
+                   out-of-range offsets, out-of-range indices, failing offset, index
+                   and weight beats, INT32 and INT64, every mode and batches that end
+                   on a beat boundary. Run with two seeds and stall mixes, one with a
+                   reset after 20,000 cycles. The testbench checks that every bag and
+                   row leaves on the port of its job's kind.
+``backward_rate``  one backward job, which must reach 0.99 rows a cycle, with INT32
+                   (``backward_rate0``) and INT64 (``backward_rate1``) lists
+``bsweep``         the backward rate at 63 tables, printed only
 =================  ====================================================================
 
 Every suite prints the rows it compared for each format, and a wrong row
