@@ -409,7 +409,7 @@ Suite              Content
                    that the second job's first offset read comes before the first
                    job's last row request
 ``sweep``          rate measurements at 63 tables, printed only
-``backward``       22 jobs per seed, 14 to 17 of them backward between gather jobs,
+``backward``       22 jobs per seed, 15 or 16 of them backward between gather jobs,
                    with T = 1 and T up to 63, B up to 300, empty bags, decreasing and
                    out-of-range offsets, out-of-range indices, failing offset, index
                    and weight beats, INT32 and INT64, every mode and batches that end
