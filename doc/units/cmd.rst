@@ -381,7 +381,7 @@ write in the cycle of the flip, pin, unpin and unpin-all jobs fetched while
 slow gather jobs drain, their completion order, start and end stamps and
 entry fields, no descriptor read while one is in flight, rejected pin and
 unpin jobs (``batch`` zero, list address misaligned or at or above 2^48), an
-unpin-all job with such fields that is not rejected, kinds 4 and 255,
+unpin-all job with such fields that is not rejected, kinds 5 and 255,
 ``flags[7]`` and ``flags[6]`` with ``job_t.hot_lookup``, ``STOP`` before a
 pin job is fetched and while an unpin job waits and runs, a reset with a pin
 job running followed by an access in the first cycle and further pin jobs,
