@@ -26,6 +26,10 @@ module fsh_cmd_chk
     input logic                     cmd_ow_job_valid,
     input logic                     ow_cmd_job_ready,
     input job_t                     cmd_ow_job,
+    input logic                     cmd_grad_job_valid,
+    input logic                     grad_cmd_job_ready,
+    input job_t                     cmd_grad_job,
+    input logic                     backward_go,
     input logic                     ow_cmd_end_valid,
     input jend_t                    ow_cmd_end,
     input logic    [           1:0] cmd_spad_ecc_clear,
@@ -84,7 +88,7 @@ module fsh_cmd_chk
       !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready &&
       !s_axil_rvalid && !cmd_issue_creq_valid && !cmd_idx_job_valid && !cmd_idx_table_we &&
       !cmd_ow_job_valid && !irq && (cmd_spad_ecc_clear == '0) && !cmd_hot_job_valid &&
-      !cmd_hot_creq_ready)
+      !cmd_hot_creq_ready && !cmd_grad_job_valid)
   else $error("fsh_cmd_chk: valid, ready or pulse output set during reset");
 
   // Expected slot of the next job end
@@ -158,6 +162,22 @@ module fsh_cmd_chk
       cmd_ow_job
   ))
   else $error("fsh_cmd_chk: output writer job token changed while stalled");
+
+  a_grad_job_hold :
+  assert property (cmd_grad_job_valid && !grad_cmd_job_ready |=> cmd_grad_job_valid && $stable(
+      cmd_grad_job
+  ))
+  else $error("fsh_cmd_chk: gradient unit job token changed while stalled");
+
+  // Backward jobs reach the gradient unit and the index fetch alone
+  a_grad_job_accepted :
+  assert property (cmd_grad_job_valid |-> cmd_grad_job.backward && !cmd_grad_job.rejected &&
+      (cmd_grad_job.err == ERR_NONE))
+  else $error("fsh_cmd_chk: gradient unit job token not an accepted backward job");
+
+  a_backward_alone :
+  assert property (backward_go |-> (jobs_q == JOB_CNT_W'(1)) && fetch_barrier_q)
+  else $error("fsh_cmd_chk: backward job sent with %0d jobs in flight", jobs_q);
 
   // Control read shape
   a_creq_shape :
@@ -339,53 +359,57 @@ module fsh_cmd_chk
 endmodule
 
 bind fsh_cmd fsh_cmd_chk u_fsh_cmd_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .irq                   (irq),
-    .s_axil_awready        (s_axil_awready),
-    .s_axil_wready         (s_axil_wready),
-    .s_axil_bvalid         (s_axil_bvalid),
-    .s_axil_arready        (s_axil_arready),
-    .s_axil_rvalid         (s_axil_rvalid),
-    .cmd_issue_creq_valid  (cmd_issue_creq_valid),
-    .issue_cmd_creq_ready  (issue_cmd_creq_ready),
-    .cmd_issue_creq        (cmd_issue_creq),
-    .cmd_idx_job_valid     (cmd_idx_job_valid),
-    .idx_cmd_job_ready     (idx_cmd_job_ready),
-    .cmd_idx_job           (cmd_idx_job),
-    .cmd_idx_table_we      (cmd_idx_table_we),
-    .cmd_idx_table_half    (cmd_idx_table_half),
-    .idx_cmd_half_free     (idx_cmd_half_free),
-    .cmd_ow_job_valid      (cmd_ow_job_valid),
-    .ow_cmd_job_ready      (ow_cmd_job_ready),
-    .cmd_ow_job            (cmd_ow_job),
-    .ow_cmd_end_valid      (ow_cmd_end_valid),
-    .ow_cmd_end            (ow_cmd_end),
-    .cmd_spad_ecc_clear    (cmd_spad_ecc_clear),
-    .jobs_q                (jobs_q),
-    .cq_count              (cq_count),
-    .end_valid_q           (end_valid_q),
-    .end_job               (end_q.job),
-    .cq_push_ready         (cq_push_ready),
-    .fetch_cq_launch       (fetch_cq_launch),
-    .fetch_cq_start_valid  (fetch_cq_start_valid),
-    .fetch_cq_start_job    (fetch_cq_start_job),
-    .cmd_hot_job_valid     (cmd_hot_job_valid),
-    .hot_cmd_job_ready     (hot_cmd_job_ready),
-    .cmd_hot_job           (cmd_hot_job),
-    .hot_cmd_end_valid     (hot_cmd_end_valid),
-    .hot_cmd_creq_valid    (hot_cmd_creq_valid),
-    .cmd_hot_creq_ready    (cmd_hot_creq_ready),
-    .hot_cmd_creq          (hot_cmd_creq),
-    .rob_ctl_resp_valid    (rob_ctl_resp_valid),
-    .rob_ctl_resp          (rob_ctl_resp),
-    .issue_cmd_ar_valid    (issue_cmd_ar_valid),
-    .bar_state_q           (bar_state_q),
-    .hot_run               (hot_run),
-    .fetch_barrier_q       (u_fetch.barrier_q),
-    .fetch_creq_valid      (fetch_creq_valid),
-    .fetch_creq_ready      (fetch_creq_ready),
+    .clk(clk),
+    .rst_n(rst_n),
+    .irq(irq),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid(s_axil_rvalid),
+    .cmd_issue_creq_valid(cmd_issue_creq_valid),
+    .issue_cmd_creq_ready(issue_cmd_creq_ready),
+    .cmd_issue_creq(cmd_issue_creq),
+    .cmd_idx_job_valid(cmd_idx_job_valid),
+    .idx_cmd_job_ready(idx_cmd_job_ready),
+    .cmd_idx_job(cmd_idx_job),
+    .cmd_idx_table_we(cmd_idx_table_we),
+    .cmd_idx_table_half(cmd_idx_table_half),
+    .idx_cmd_half_free(idx_cmd_half_free),
+    .cmd_ow_job_valid(cmd_ow_job_valid),
+    .ow_cmd_job_ready(ow_cmd_job_ready),
+    .cmd_ow_job(cmd_ow_job),
+    .cmd_grad_job_valid(cmd_grad_job_valid),
+    .grad_cmd_job_ready(grad_cmd_job_ready),
+    .cmd_grad_job(cmd_grad_job),
+    .backward_go(u_fetch.token_go && u_fetch.ld_entry_q.backward && (u_fetch.job_err == ERR_NONE)),
+    .ow_cmd_end_valid(ow_cmd_end_valid),
+    .ow_cmd_end(ow_cmd_end),
+    .cmd_spad_ecc_clear(cmd_spad_ecc_clear),
+    .jobs_q(jobs_q),
+    .cq_count(cq_count),
+    .end_valid_q(end_valid_q),
+    .end_job(end_q.job),
+    .cq_push_ready(cq_push_ready),
+    .fetch_cq_launch(fetch_cq_launch),
+    .fetch_cq_start_valid(fetch_cq_start_valid),
+    .fetch_cq_start_job(fetch_cq_start_job),
+    .cmd_hot_job_valid(cmd_hot_job_valid),
+    .hot_cmd_job_ready(hot_cmd_job_ready),
+    .cmd_hot_job(cmd_hot_job),
+    .hot_cmd_end_valid(hot_cmd_end_valid),
+    .hot_cmd_creq_valid(hot_cmd_creq_valid),
+    .cmd_hot_creq_ready(cmd_hot_creq_ready),
+    .hot_cmd_creq(hot_cmd_creq),
+    .rob_ctl_resp_valid(rob_ctl_resp_valid),
+    .rob_ctl_resp(rob_ctl_resp),
+    .issue_cmd_ar_valid(issue_cmd_ar_valid),
+    .bar_state_q(bar_state_q),
+    .hot_run(hot_run),
+    .fetch_barrier_q(u_fetch.barrier_q),
+    .fetch_creq_valid(fetch_creq_valid),
+    .fetch_creq_ready(fetch_creq_ready),
     .fetch_cq_barrier_valid(fetch_cq_barrier_valid),
-    .fetch_cq_barrier_job  (fetch_cq_barrier_job),
-    .bar_end               (bar_hot_end | bar_reject_end)
+    .fetch_cq_barrier_job(fetch_cq_barrier_job),
+    .bar_end(bar_hot_end | bar_reject_end)
 );
