@@ -14,6 +14,11 @@ module fsh_issue
     output logic    issue_hot_row_ready,
     input  hotreq_t hot_issue_row,
 
+    // Direct reads of the gradient unit
+    input  logic grad_issue_rd_valid,
+    output logic issue_grad_rd_ready,
+    input  drd_t grad_issue_rd,
+
     // Control reads
     input  logic        cmd_issue_creq_valid,
     output logic        issue_cmd_creq_ready,
@@ -70,6 +75,7 @@ module fsh_issue
     logic                   sb_en;
     logic [ROW_BEATS_W-1:0] sb_beat;
     logic [2:0]             sb_word;
+    logic                   direct;
   } issue_row_t;
 
   // Read address with its ID-table write
@@ -132,8 +138,11 @@ module fsh_issue
   logic [ROW_BEATS_W-1:0] row_first_beats;
   logic [ID_CREDIT_W-1:0] row_ids;
   logic [NUM_RD_PORTS-1:0] port_fit;
+  logic [NUM_RD_PORTS-1:0] port_fit_row;
   logic [NUM_RD_PORTS-1:0] rowq_push_ready;
   logic [NUM_RD_PORTS-1:0] rowq_push;
+  logic [NUM_RD_PORTS-1:0] direct_push;
+  issue_row_t rowq_in[NUM_RD_PORTS];
   logic [RD_PORT_W-1:0] port_sel;
   logic port_any;
   logic row_alloc;
@@ -157,6 +166,9 @@ module fsh_issue
     end
   end
 
+  // Leave a port to a direct read queued in the same cycle
+  assign port_fit_row = port_fit & ~direct_push;
+
   // Pick the port with the most free data-store space
   if (NUM_RD_PORTS == 1) begin : g_one_port
     assign port_sel = '0;
@@ -164,9 +176,9 @@ module fsh_issue
     logic port1_more;
     assign port1_more = (data_credit_q[1] > data_credit_q[0]) ||
                         ((data_credit_q[1] == data_credit_q[0]) && port_tie_q);
-    assign port_sel = (port_fit[1] && (!port_fit[0] || port1_more)) ? 1'b1 : 1'b0;
+    assign port_sel = (port_fit_row[1] && (!port_fit_row[0] || port1_more)) ? 1'b1 : 1'b0;
   end
-  assign port_any = |port_fit;
+  assign port_any = |port_fit_row;
 
   // A hit needs a row-table entry only, like a poisoned request
   assign row_hot = row_in.hit && !row_req.poison;
@@ -189,8 +201,91 @@ module fsh_issue
           beat: beat_ptr_q[port_sel],
           sb_en: row_req.sb_en,
           sb_beat: row_req.sb_beat,
-          sb_word: row_req.sb_word
+          sb_word: row_req.sb_word,
+          direct: 1'b0
       };
+
+  // Direct reads
+
+  logic direct_valid;
+  logic direct_take;
+  drd_t direct_req;
+  logic [RD_PORT_W-1:0] direct_port;
+  logic [PAGE_BEAT_W-1:0] direct_page_beat;
+  logic [PAGE_END_W-1:0] direct_page_end;
+  logic direct_split;
+  logic [ROW_BEATS_W-1:0] direct_first_beats;
+  logic [ID_CREDIT_W-1:0] direct_ids;
+  logic direct_fit;
+  logic direct_row_waits;
+  logic row_turn_q;
+  issue_row_t direct_queued;
+
+  fsh_skid #(
+      .WIDTH($bits(drd_t))
+  ) u_direct_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grad_issue_rd_valid),
+      .in_ready (issue_grad_rd_ready),
+      .in_data  (grad_issue_rd),
+      .out_valid(direct_valid),
+      .out_ready(direct_take),
+      .out_data (direct_req)
+  );
+
+  assign direct_port = (NUM_RD_PORTS == 1) ? '0 : direct_req.port;
+
+  // Split at the 4 KB page as for a row
+  assign direct_page_beat = direct_req.addr[11:BEAT_OFFSET_W];
+  assign direct_page_end = PAGE_END_W'(direct_page_beat) + PAGE_END_W'(direct_req.beats);
+  assign direct_split = direct_page_end > PAGE_END_W'(PAGE_BEATS);
+  assign direct_first_beats = direct_split ?
+      ROW_BEATS_W'(PAGE_END_W'(PAGE_BEATS) - PAGE_END_W'(direct_page_beat)) : direct_req.beats;
+  assign direct_ids = direct_split ? ID_CREDIT_W'(2) : ID_CREDIT_W'(1);
+
+  // A direct read needs IDs and queue room on its port, and no lines
+  assign direct_fit = (id_credit_q[direct_port] >= direct_ids) && rowq_push_ready[direct_port];
+
+  // Give the port to a waiting row every other time the two meet
+  assign direct_row_waits = row_turn_q && row_data && (entry_credit_q != '0) &&
+      port_fit[direct_port];
+  assign direct_take = direct_valid && direct_fit && !direct_row_waits;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      direct_push[p] = direct_take && (int'(direct_port) == p);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_turn_q <= 1'b0;
+    end else if (row_alloc) begin
+      row_turn_q <= 1'b0;
+    end else if (direct_take && row_data) begin
+      row_turn_q <= 1'b1;
+    end
+  end
+
+  assign direct_queued = '{
+          beat_addr: direct_req.addr[ADDR_W-1:BEAT_OFFSET_W],
+          beats: direct_req.beats,
+          first_beats: direct_first_beats,
+          split: direct_split,
+          entry: direct_req.tag,
+          beat: direct_req.beat,
+          sb_en: 1'b0,
+          sb_beat: '0,
+          sb_word: '0,
+          direct: 1'b1
+      };
+
+  always_comb begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      rowq_in[p] = direct_push[p] ? direct_queued : row_queued;
+    end
+  end
 
   // Credits
   always_comb begin
@@ -207,6 +302,9 @@ module fsh_issue
       if (rowq_push[p]) begin
         data_credit_d[p] = data_credit_d[p] - DATA_CREDIT_W'(row_req.beats);
         id_credit_d[p]   = id_credit_d[p] - row_ids;
+      end
+      if (direct_push[p]) begin
+        id_credit_d[p] = id_credit_d[p] - direct_ids;
       end
       if (rob_issue_free_valid && rob_issue_free.data && (int'(rob_issue_free.port) == p)) begin
         data_credit_d[p] = data_credit_d[p] + DATA_CREDIT_W'(rob_issue_free.beats);
@@ -339,9 +437,9 @@ module fsh_issue
     ) u_row_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(rowq_push[p]),
+        .push_valid(rowq_push[p] || direct_push[p]),
         .push_ready(rowq_push_ready[p]),
-        .push_data (row_queued),
+        .push_data (rowq_in[p]),
         .pop_valid (rowq_valid),
         .pop_ready (rowq_pop),
         .pop_data  (rowq_head),
@@ -356,6 +454,7 @@ module fsh_issue
     always_comb begin
       row_ar = '0;
       row_ar.burst.ctl = 1'b0;
+      row_ar.burst.direct = rowq_head.direct;
       row_ar.burst.id = RD_ID_W'(id_pick);
       row_ar.burst.entry = rowq_head.entry;
       row_ar.burst.sb_word = rowq_head.sb_word;

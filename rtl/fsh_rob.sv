@@ -21,6 +21,10 @@ module fsh_rob
     output logic   rob_ctl_resp_valid,
     output cresp_t rob_ctl_resp,
 
+    // Direct read beats to the gradient unit
+    output logic   [NUM_RD_PORTS-1:0] rob_grad_beat_valid,
+    output dbeat_t                    rob_grad_beat      [NUM_RD_PORTS],
+
     // Bag tokens
     input  logic idx_rob_bag_valid,
     output logic rob_idx_bag_ready,
@@ -99,6 +103,8 @@ module fsh_rob
         .beat_entry   (beat_entry[p]),
         .beat_err     (beat_err[p]),
         .beat_last    (beat_last[p]),
+        .direct_valid (rob_grad_beat_valid[p]),
+        .direct_beat  (rob_grad_beat[p]),
         .bank_rd_en   (bank_rd_en[p]),
         .bank_rd_addr (bank_rd_addr[p]),
         .bank_rd_data (bank_rd_data[p]),

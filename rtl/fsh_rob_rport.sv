@@ -36,6 +36,10 @@ module fsh_rob_rport
     output logic                   beat_err,
     output logic                   beat_last,
 
+    // Direct read beats
+    output logic   direct_valid,
+    output dbeat_t direct_beat,
+
     // Release reads
     input  logic [  ROB_BANKS-1:0]                      bank_rd_en,
     input  logic [  ROB_BANKS-1:0][ROB_BANK_ADDR_W-1:0] bank_rd_addr,
@@ -74,6 +78,7 @@ module fsh_rob_rport
 
   // ID tables
   logic [IDS_PER_PORT-1:0] id_live_q;
+  logic [IDS_PER_PORT-1:0] id_direct_q;
   logic [ROB_ENTRY_W-1:0] id_entry_q[IDS_PER_PORT];
   logic [ROB_BEAT_W-1:0] id_beat_q[IDS_PER_PORT];
   logic [IDS_PER_PORT-1:0] id_sb_en_q;
@@ -83,6 +88,9 @@ module fsh_rob_rport
   logic r1_ctl;
   logic [RD_ID_W-1:0] r1_row_id;
   logic r1_row_hit;
+  logic r1_direct;
+  logic r1_line_hit;
+  logic r1_direct_hit;
   logic r1_ctl_hit;
   logic r1_sb;
   logic [2:0] r1_sb_word;
@@ -95,6 +103,7 @@ module fsh_rob_rport
   // Classify the beat
   always_comb begin
     r1_row_hit = 1'b0;
+    r1_direct  = 1'b0;
     r1_entry   = '0;
     r1_beat    = '0;
     r1_sb      = 1'b0;
@@ -102,6 +111,7 @@ module fsh_rob_rport
     for (int i = 0; i < IDS_PER_PORT; i++) begin
       if (r1_row_id == RD_ID_W'(i)) begin
         r1_row_hit = r1_valid_q && !r1_ctl && id_live_q[i];
+        r1_direct  = id_direct_q[i];
         r1_entry   = id_entry_q[i];
         r1_beat    = id_beat_q[i];
         r1_sb      = id_sb_en_q[i] && (id_sb_count_q[i] == '0);
@@ -109,6 +119,10 @@ module fsh_rob_rport
       end
     end
   end
+
+  // Direct beats bypass the line store and the scale-and-bias RAM
+  assign r1_line_hit   = r1_row_hit && !r1_direct;
+  assign r1_direct_hit = r1_row_hit && r1_direct;
 
   // Count the control bursts outstanding on every control ID. Bursts on one ID
   // return in issue order, so only the count is needed to tell a stray beat.
@@ -147,13 +161,15 @@ module fsh_rob_rport
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      id_live_q  <= '0;
-      id_sb_en_q <= '0;
+      id_live_q   <= '0;
+      id_direct_q <= '0;
+      id_sb_en_q  <= '0;
     end else begin
       for (int i = 0; i < IDS_PER_PORT; i++) begin
         if (burst_valid && !burst.ctl && (burst.id == RD_ID_W'(i))) begin
-          id_live_q[i]  <= 1'b1;
-          id_sb_en_q[i] <= burst.sb_en;
+          id_live_q[i]   <= 1'b1;
+          id_direct_q[i] <= burst.direct;
+          id_sb_en_q[i]  <= burst.sb_en && !burst.direct;
         end else if (r1_row_hit && (r1_row_id == RD_ID_W'(i))) begin
           if (r1_last_q) begin
             id_live_q[i] <= 1'b0;
@@ -232,6 +248,33 @@ module fsh_rob_rport
   assign ctl_valid = ctl_valid_q;
   assign ctl_resp  = ctl_resp_q;
 
+  // Direct beat, with the landing beat of its place in the burst
+  logic   direct_valid_q;
+  dbeat_t direct_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_valid_q <= 1'b0;
+    end else begin
+      direct_valid_q <= r1_direct_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_direct_hit) begin
+      direct_beat_q <= '{
+          tag: r1_entry,
+          beat: r1_beat,
+          err: r1_err_q,
+          last: r1_last_q,
+          data: r1_data_q
+      };
+    end
+  end
+
+  assign direct_valid = direct_valid_q;
+  assign direct_beat  = direct_beat_q;
+
   // Row beat write stage
   logic                   r2_valid_q;
   logic [ROB_ENTRY_W-1:0] r2_entry_q;
@@ -247,12 +290,12 @@ module fsh_rob_rport
     if (!rst_n) begin
       r2_valid_q <= 1'b0;
     end else begin
-      r2_valid_q <= r1_row_hit;
+      r2_valid_q <= r1_line_hit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r1_row_hit) begin
+    if (r1_line_hit) begin
       r2_entry_q   <= r1_entry;
       r2_beat_q    <= r1_beat;
       r2_data_q    <= r1_data_q;
