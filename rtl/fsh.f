@@ -48,6 +48,7 @@ rtl/fsh_ia_feed.sv
 rtl/fsh_ia_out.sv
 rtl/fsh_ia.sv
 rtl/fsh_flat.sv
+rtl/fsh_ow_grad.sv
 rtl/fsh_ow.sv
 rtl/fsh_hot_tags.sv
 rtl/fsh_hot_data.sv

@@ -23,6 +23,15 @@ module fsh_ow
     output logic                      ow_flat_free_valid,
     output logic                      ow_flat_free_slot,
 
+    // Gradient unit rows and job status
+    input  logic    grad_ow_beat_valid,
+    output logic    ow_grad_beat_ready,
+    input  gwbeat_t grad_ow_beat,
+    input  logic    grad_ow_end_valid,
+    output logic    ow_grad_end_ready,
+    input  gend_t   grad_ow_end,
+    output logic    ow_grad_row_done,
+
     // Write master
     output logic                  m_axi_wr_awvalid,
     input  logic                  m_axi_wr_awready,
@@ -70,6 +79,7 @@ module fsh_ow
     ROW_SETUP,
     ROW_WAIT,
     ROW_BURST,
+    ROW_GRAD,
     ROW_END
   } row_state_e;
 
@@ -89,6 +99,8 @@ module fsh_ow
   typedef struct packed {
     logic [JOB_W-1:0]    job;
     logic [SAMPLE_W-1:0] sample;
+    logic [FEAT_W-1:0]   feature;
+    logic                row_end;
   } binfo_t;
 
   typedef struct packed {
@@ -140,9 +152,17 @@ module fsh_ow
   logic burst_last;
   logic end_push;
   logic end_push_ready;
+  logic grad_end_fire;
+  logic grad_burst_valid;
+  logic [ADDR_W-1:0] grad_burst_addr;
+  logic [LEN_W-1:0] grad_burst_len;
+  logic grad_burst_row_last;
+  logic [SAMPLE_W-1:0] grad_burst_sample;
+  logic [FEAT_W-1:0] grad_burst_feature;
 
   logic [JOB_W-1:0] job_id_q;
   logic job_rejected_q;
+  logic job_backward_q;
   err_e job_err_q;
   logic job_bf16_q;
   logic [ADDR_W-1:0] job_out_addr_q;
@@ -200,13 +220,20 @@ module fsh_ow
         if (job_head_valid) row_state_d = ROW_SETUP;
       end
       ROW_SETUP: begin
-        row_state_d = job_rejected_q ? ROW_END : ROW_WAIT;
+        if (job_rejected_q) begin
+          row_state_d = ROW_END;
+        end else begin
+          row_state_d = job_backward_q ? ROW_GRAD : ROW_WAIT;
+        end
       end
       ROW_WAIT: begin
         if (sample_fire) row_state_d = ROW_BURST;
       end
       ROW_BURST: begin
         if (burst_fire && burst_last) row_state_d = cur_last_q ? ROW_END : ROW_WAIT;
+      end
+      ROW_GRAD: begin
+        if (grad_end_fire) row_state_d = ROW_END;
       end
       ROW_END: begin
         if (end_push_ready) row_state_d = ROW_IDLE;
@@ -223,7 +250,7 @@ module fsh_ow
     end else begin
       row_state_q <= row_state_d;
       sample_ready_q <= row_state_d == ROW_WAIT;
-      if (burst_fire) begin
+      if (burst_fire || grad_burst_valid) begin
         gen_count_q <= gen_count_q + SEQ_W'(1);
       end
     end
@@ -236,6 +263,7 @@ module fsh_ow
     if (row_state_q == ROW_IDLE && job_head_valid) begin
       job_id_q <= job_head.job;
       job_rejected_q <= job_head.rejected;
+      job_backward_q <= job_head.backward;
       job_err_q <= job_head.err;
       job_bf16_q <= job_head.out_bf16;
       job_out_addr_q <= job_head.out_addr;
@@ -292,15 +320,17 @@ module fsh_ow
   // The response queue is WR_OUTSTANDING deep, which caps the bursts waiting for B
   assign burst_ok = aw_push_ready && wcmd_push_ready && info_push_ready;
 
-  assign aw_push.addr = burst_addr_q;
-  assign aw_push.len = LEN_W'(burst_span - SPAN_W'(1));
+  assign aw_push.addr = grad_burst_valid ? grad_burst_addr : burst_addr_q;
+  assign aw_push.len = grad_burst_valid ? grad_burst_len : LEN_W'(burst_span - SPAN_W'(1));
   assign wcmd_push.slot = cur_slot_q;
   assign wcmd_push.beat = burst_beat_q;
   assign wcmd_push.len = LEN_W'(burst_span - SPAN_W'(1));
   assign wcmd_push.bf16 = job_bf16_q;
   assign wcmd_push.free = burst_last;
   assign info_push.job = job_id_q;
-  assign info_push.sample = cur_sample_q;
+  assign info_push.sample = grad_burst_valid ? grad_burst_sample : cur_sample_q;
+  assign info_push.feature = grad_burst_valid ? grad_burst_feature : '0;
+  assign info_push.row_end = grad_burst_valid && grad_burst_row_last;
 
   fsh_fifo #(
       .WIDTH($bits(aw_t)),
@@ -308,7 +338,7 @@ module fsh_ow
   ) u_aw_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(burst_fire),
+      .push_valid(burst_fire || grad_burst_valid),
       .push_ready(aw_push_ready),
       .push_data (aw_push),
       .pop_valid (m_axi_wr_awvalid),
@@ -344,7 +374,7 @@ module fsh_ow
   ) u_info_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(burst_fire),
+      .push_valid(burst_fire || grad_burst_valid),
       .push_ready(info_push_ready),
       .push_data (info_push),
       .pop_valid (info_valid),
@@ -391,7 +421,8 @@ module fsh_ow
         rd_count_q <= rd_last ? '0 : rd_count_q + LEN_W'(1);
       end
       rd_valid_q <= rd_issue;
-      w_reserved_q <= w_reserved_q + W_LEVEL_W'(rd_issue) - W_LEVEL_W'(w_fire);
+      w_reserved_q <= w_reserved_q + W_LEVEL_W'(rd_issue) + W_LEVEL_W'(grad_w_valid) -
+          W_LEVEL_W'(w_fire);
       tag_q[0] <= tag_issue;
       for (int stage = 1; stage <= FLAT_RD_LAT; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
@@ -432,11 +463,49 @@ module fsh_ow
   assign ow_flat_free_valid = free_valid_q;
   assign ow_flat_free_slot  = free_slot_q;
 
+  // Backward job rows
+
+  logic [W_LEVEL_W-1:0] w_level;
+  logic flat_idle;
+  logic grad_active;
+  logic grad_row_idle;
+  logic grad_w_valid;
+  logic grad_w_last;
+  logic [AXI_DATA_W-1:0] grad_w_data;
+
+  // Rows go straight into the W buffer, so no flatten read may be in flight
+  assign flat_idle = !wcmd_valid && (w_reserved_q == w_level);
+  assign grad_active = (row_state_q == ROW_GRAD) && flat_idle;
+
+  fsh_ow_grad u_grad (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .grad_ow_beat_valid(grad_ow_beat_valid),
+      .ow_grad_beat_ready(ow_grad_beat_ready),
+      .grad_ow_beat      (grad_ow_beat),
+      .active            (grad_active),
+      .w_room            (w_reserved_q < W_LEVEL_W'(W_DEPTH)),
+      .burst_room        (aw_push_ready && info_push_ready),
+      .burst_valid       (grad_burst_valid),
+      .burst_addr        (grad_burst_addr),
+      .burst_len         (grad_burst_len),
+      .burst_row_last    (grad_burst_row_last),
+      .burst_sample      (grad_burst_sample),
+      .burst_feature     (grad_burst_feature),
+      .w_valid           (grad_w_valid),
+      .w_last            (grad_w_last),
+      .w_data            (grad_w_data),
+      .row_idle          (grad_row_idle)
+  );
+
+  // Take the job status once no row is partly taken
+  assign ow_grad_end_ready = (row_state_q == ROW_GRAD) && grad_row_idle;
+  assign grad_end_fire = grad_ow_end_valid && ow_grad_end_ready;
+
   // W buffer
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic w_push_ready;
-  logic [W_LEVEL_W-1:0] w_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fsh_fifo #(
@@ -445,9 +514,10 @@ module fsh_ow
   ) u_w_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(flat_ow_rd_valid),
+      .push_valid(flat_ow_rd_valid || grad_w_valid),
       .push_ready(w_push_ready),
-      .push_data ({tag_q[FLAT_RD_LAT].last, flat_ow_rd_data}),
+      .push_data (grad_w_valid ? {grad_w_last, grad_w_data} :
+                                 {tag_q[FLAT_RD_LAT].last, flat_ow_rd_data}),
       .pop_valid (m_axi_wr_wvalid),
       .pop_ready (m_axi_wr_wready),
       .pop_data  ({m_axi_wr_wlast, m_axi_wr_wdata}),
@@ -490,6 +560,19 @@ module fsh_ow
 
   assign ow_cmd_stray = stray_q;
 
+  // Report a row once the response of its last burst is in
+  logic row_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_done_q <= 1'b0;
+    end else begin
+      row_done_q <= b_accept && info_head.row_end;
+    end
+  end
+
+  assign ow_grad_row_done = row_done_q;
+
   // Status per job slot
 
   logic [ERR_KINDS-1:0] job_errs_q[MAX_JOBS];
@@ -499,6 +582,7 @@ module fsh_ow
   logic [31:0] job_poisoned_q[MAX_JOBS];
   logic [MAX_JOBS-1:0] job_wr_err_q;
   logic [SAMPLE_W-1:0] job_wr_sample_q[MAX_JOBS];
+  logic [FEAT_W-1:0] job_wr_feature_q[MAX_JOBS];
   logic [MAX_JOBS-1:0] job_written_q;
   logic [STAMP_W-1:0] job_stamp_q[MAX_JOBS];
   sstat_t sample_stat;
@@ -540,11 +624,18 @@ module fsh_ow
           job_first_feature_q[job] <= sample_stat.first_feature;
         end
         job_poisoned_q[job] <= job_poisoned_q[job] + 32'(sample_stat.poisoned);
+      end else if (grad_end_fire && job_id_q == JOB_W'(job)) begin
+        job_errs_q[job] <= grad_ow_end.errs;
+        job_first_err_q[job] <= grad_ow_end.first_err;
+        job_first_sample_q[job] <= grad_ow_end.first_sample;
+        job_first_feature_q[job] <= grad_ow_end.first_feature;
+        job_poisoned_q[job] <= grad_ow_end.poisoned;
       end
       if (b_accept && info_head.job == JOB_W'(job)) begin
         job_stamp_q[job] <= cmd_ow_cycle;
         if (b_error && !job_wr_err_q[job]) begin
-          job_wr_sample_q[job] <= info_head.sample;
+          job_wr_sample_q[job]  <= info_head.sample;
+          job_wr_feature_q[job] <= info_head.feature;
         end
       end
     end
@@ -601,7 +692,7 @@ module fsh_ow
     if (job_errs_q[job] == '0) begin
       end_next.first_err = job_wr_err_q[job] ? ERR_WR : ERR_NONE;
       end_next.first_sample = job_wr_err_q[job] ? job_wr_sample_q[job] : '0;
-      end_next.first_feature = '0;
+      end_next.first_feature = job_wr_err_q[job] ? job_wr_feature_q[job] : '0;
     end
     end_next.poisoned  = job_poisoned_q[job];
     end_next.end_stamp = job_written_q[job] ? job_stamp_q[job] : cmd_ow_cycle;

@@ -35,7 +35,20 @@ module fsh_ow_chk
     input logic                                    burst_fire,
     input logic                                    page_cut,
     input logic                                    end_push,
-    input logic                                    job_rejected_q
+    input logic                                    job_rejected_q,
+    input logic                                    grad_ow_beat_valid,
+    input logic                                    ow_grad_beat_ready,
+    input gwbeat_t                                 grad_ow_beat,
+    input logic                                    grad_ow_end_valid,
+    input logic                                    ow_grad_end_ready,
+    input gend_t                                   grad_ow_end,
+    input logic                                    ow_grad_row_done,
+    input logic                                    row_grad,
+    input logic                                    grad_row_idle,
+    input logic                                    grad_burst_valid,
+    input logic     [                  ADDR_W-1:0] grad_burst_addr,
+    input logic     [   $clog2(WR_BURST_MAX)-1:0] grad_burst_len,
+    input logic                                    grad_w_valid
 );
 
   localparam int INFLIGHT_W = $clog2(FLAT_RD_LAT + 2) + 1;
@@ -168,7 +181,72 @@ module fsh_ow_chk
   ))
   else $error("fsh_ow_chk: stray flag does not match the response");
 
+  // Backward rows: inputs held, whole rows, status after the last row
+  a_grad_beat_hold :
+  assert property (grad_ow_beat_valid && !ow_grad_beat_ready |=> grad_ow_beat_valid && $stable(
+      grad_ow_beat
+  ))
+  else $error("fsh_ow_chk: row beat changed while stalled");
+
+  a_grad_end_hold :
+  assert property (grad_ow_end_valid && !ow_grad_end_ready |=> grad_ow_end_valid && $stable(
+      grad_ow_end
+  ))
+  else $error("fsh_ow_chk: backward job status changed while stalled");
+
+  a_grad_end_after_rows :
+  assert property (grad_ow_end_valid |-> !grad_ow_beat_valid)
+  else $error("fsh_ow_chk: backward job status offered beside a row beat");
+
+  a_grad_first :
+  assert property (grad_ow_beat_valid && ow_grad_beat_ready |->
+      grad_ow_beat.first == grad_row_idle &&
+      (!grad_ow_beat.first || (grad_ow_beat.beats != '0 &&
+       int'(grad_ow_beat.beats) <= WR_BURST_MAX && grad_ow_beat.addr[BEAT_OFFSET_W-1:0] == '0)))
+  else $error("fsh_ow_chk: row beat out of place, or a row of %0d beats", grad_ow_beat.beats);
+
+  a_grad_only_backward :
+  assert property ((ow_grad_beat_ready || ow_grad_end_ready) |-> row_grad)
+  else $error("fsh_ow_chk: row beats taken outside a backward job");
+
+  // A row burst stays within 16 beats and its 4 KB page
+  a_grad_burst :
+  assert property (grad_burst_valid |->
+      int'(grad_burst_addr[11:BEAT_OFFSET_W]) + int'(grad_burst_len) < PAGE_BEATS &&
+      grad_burst_addr[BEAT_OFFSET_W-1:0] == '0)
+  else $error("fsh_ow_chk: row burst at %012h of %0d beats crosses 4 KB", grad_burst_addr,
+              int'(grad_burst_len) + 1);
+
+  // The W buffer takes beats from one source at a time
+  a_grad_w_alone :
+  assert property (grad_w_valid |-> !flat_ow_rd_valid && w_push_ready)
+  else $error("fsh_ow_chk: row beat pushed beside a flatten read, or into a full W buffer");
+
+  // Rows are answered no more often than they were taken
+  int grad_rows_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grad_rows_open_q <= 0;
+    end else begin
+      grad_rows_open_q <= grad_rows_open_q +
+          int'(grad_ow_beat_valid && ow_grad_beat_ready && grad_ow_beat.first) -
+          int'(ow_grad_row_done);
+    end
+  end
+
+  a_grad_row_done :
+  assert property (ow_grad_row_done |-> grad_rows_open_q > 0)
+  else $error("fsh_ow_chk: row answered with no row open");
+
   // Cover points
+  c_ow_grad_split :
+  cover property (grad_burst_valid && int'(grad_burst_addr[11:BEAT_OFFSET_W]) +
+      int'(grad_burst_len) == PAGE_BEATS - 1 && !grad_row_idle);
+
+  c_ow_grad_end :
+  cover property (grad_ow_end_valid && ow_grad_end_ready);
+
   c_ow_page_split :
   cover property (burst_fire && page_cut);
 
@@ -216,5 +294,18 @@ bind fsh_ow fsh_ow_chk #(
     .burst_fire          (burst_fire),
     .page_cut            (int'(page_left) < WR_BURST_MAX && int'(page_left) < int'(burst_left_q)),
     .end_push            (end_push),
-    .job_rejected_q      (job_rejected_q)
+    .job_rejected_q      (job_rejected_q),
+    .grad_ow_beat_valid  (grad_ow_beat_valid),
+    .ow_grad_beat_ready  (ow_grad_beat_ready),
+    .grad_ow_beat        (grad_ow_beat),
+    .grad_ow_end_valid   (grad_ow_end_valid),
+    .ow_grad_end_ready   (ow_grad_end_ready),
+    .grad_ow_end         (grad_ow_end),
+    .ow_grad_row_done    (ow_grad_row_done),
+    .row_grad            (row_state_q == ROW_GRAD),
+    .grad_row_idle       (grad_row_idle),
+    .grad_burst_valid    (grad_burst_valid),
+    .grad_burst_addr     (grad_burst_addr),
+    .grad_burst_len      (grad_burst_len),
+    .grad_w_valid        (grad_w_valid)
 );

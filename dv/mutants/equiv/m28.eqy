@@ -4,13 +4,13 @@
 # unit reads it only then. Its register therefore goes unmatched, and the pulse
 # logic is added to every partition that reads the pulse.
 [gold]
-read_slang --empty-blackboxes --top fsh_ow_free_view rtl/fsh_pkg.sv dv/mutants/equiv/fsh_fifo_box.sv rtl/fsh_ow.sv dv/mutants/equiv/fsh_ow_free_view.sv
+read_slang --empty-blackboxes --top fsh_ow_free_view rtl/fsh_pkg.sv dv/mutants/equiv/fsh_fifo_box.sv rtl/fsh_ow_grad.sv rtl/fsh_ow.sv dv/mutants/equiv/fsh_ow_free_view.sv
 prep -top fsh_ow_free_view
 memory_map
 opt_clean
 
 [gate]
-read_slang --empty-blackboxes --top fsh_ow_free_view rtl/fsh_pkg.sv dv/mutants/equiv/fsh_fifo_box.sv @GATE@/rtl/fsh_ow.sv dv/mutants/equiv/fsh_ow_free_view.sv
+read_slang --empty-blackboxes --top fsh_ow_free_view rtl/fsh_pkg.sv dv/mutants/equiv/fsh_fifo_box.sv rtl/fsh_ow_grad.sv @GATE@/rtl/fsh_ow.sv dv/mutants/equiv/fsh_ow_free_view.sv
 prep -top fsh_ow_free_view
 memory_map
 opt_clean
@@ -36,6 +36,8 @@ group *flat_ow_sample*
 group *aw_push*
 group *sample_stat*
 group *info_push*
+group *grad_ow_beat*
+group *grad_ow_end*
 
 [partition fsh_ow_free_view]
 amend *free_valid*

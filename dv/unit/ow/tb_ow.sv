@@ -58,6 +58,13 @@ module tb_ow;
   jend_t ow_cmd_end;
   logic [STAMP_W-1:0] cmd_ow_cycle;
   logic ow_cmd_stray;
+  logic grad_ow_beat_valid;
+  logic ow_grad_beat_ready;
+  gwbeat_t grad_ow_beat;
+  logic grad_ow_end_valid;
+  logic ow_grad_end_ready;
+  gend_t grad_ow_end;
+  logic ow_grad_row_done;
 
   fsh_ow u_dut (
       .clk                 (clk),
@@ -75,6 +82,13 @@ module tb_ow;
       .flat_ow_rd_data     (flat_ow_rd_data),
       .ow_flat_free_valid  (ow_flat_free_valid),
       .ow_flat_free_slot   (ow_flat_free_slot),
+      .grad_ow_beat_valid  (grad_ow_beat_valid),
+      .ow_grad_beat_ready  (ow_grad_beat_ready),
+      .grad_ow_beat        (grad_ow_beat),
+      .grad_ow_end_valid   (grad_ow_end_valid),
+      .ow_grad_end_ready   (ow_grad_end_ready),
+      .grad_ow_end         (grad_ow_end),
+      .ow_grad_row_done    (ow_grad_row_done),
       .m_axi_wr_awvalid    (m_axi_wr_awvalid),
       .m_axi_wr_awready    (m_axi_wr_awready),
       .m_axi_wr_awaddr     (m_axi_wr_awaddr),
@@ -125,6 +139,14 @@ module tb_ow;
       .bresp  (m_axi_wr_bresp)
   );
 
+  // Row of a backward job
+  typedef struct {
+    longint addr;
+    int beats;
+    int sample;
+    int feature;
+  } grow_t;
+
   // Jobs in ring order
   class job_c;
     int index;
@@ -138,6 +160,12 @@ module tb_ow;
     bit dense_first;
     longint out_addr;
     int beats;
+    bit backward;
+    grow_t rows[];
+    gend_t gend;
+    int rows_done;
+    int fail_feature;
+    int total_beats;
     sstat_t stat[];
     int bursts_min;
     int bursts_seen;
@@ -153,6 +181,7 @@ module tb_ow;
     int job;
     int sample;
     int beat;
+    bit row_last;
   } owner_t;
 
   typedef struct {
@@ -170,6 +199,8 @@ module tb_ow;
     int sample;
     bit [1:0]   resp;
     longint     due;
+    longint     held;
+    bit         row_end;
   } b_t;
 
   typedef struct {
@@ -230,6 +261,45 @@ module tb_ow;
     return count;
   endfunction
 
+  // Rows of a backward job, some just before a page end, and its status
+  task automatic make_rows(job_c j, inout longint next_addr);
+    j.rows = new[1 + $urandom_range(($urandom_range(3) == 0) ? 80 : 20)];
+    foreach (j.rows[r]) begin
+      grow_t row;
+      row.beats = ($urandom_range(2) == 0) ? 8 : 1 + $urandom_range(15);
+      if ($urandom_range(3) == 0) begin
+        longint near_end;
+        near_end = (next_addr / 4096 + 1) * 4096 - 64 * (1 + $urandom_range(row.beats));
+        if (near_end > next_addr) next_addr = near_end;
+      end
+      row.addr = next_addr;
+      row.sample = $urandom_range(9999);
+      row.feature = 1 + $urandom_range(62);
+      next_addr += longint'(row.beats) * 64 + 64 * longint'($urandom_range(1) * $urandom_range(30));
+      j.rows[r] = row;
+      j.total_beats += row.beats;
+      j.bursts_min += burst_count(row.addr, row.beats);
+      for (int b = 0; b < row.beats; b++) begin
+        owner_t o;
+        o.job = j.index;
+        o.sample = r;
+        o.beat = b;
+        o.row_last = b == row.beats - 1;
+        owner[row.addr+longint'(b)*64] = o;
+        w_backward.push_back(1'b1);
+      end
+    end
+    j.gend = gend_t'({$urandom, $urandom, $urandom});
+    if ($urandom_range(1) == 0) begin
+      j.gend.errs = '0;
+    end else begin
+      err_e code;
+      code = err_e'(3 + $urandom_range(3));
+      j.gend.errs = err_bit(code) | ERR_KINDS'($urandom) & 7'b011_1100;
+      j.gend.first_err = code;
+    end
+  endtask
+
   task automatic make_jobs();
     longint next_addr;
     next_addr = 64'h0000_1234_0000;
@@ -239,6 +309,7 @@ module tb_ow;
       j = new();
       j.index = k;
       j.rejected = (k % 7 == 3) || (k % 11 == 5) || (k == JOBS - 1);
+      j.backward = k % 4 == 1;
       j.err = ($urandom_range(1) == 0) ? ERR_DESC : ERR_DESC_INVALID;
       j.features = ($urandom_range(3) == 0) ? 64 : 2 + $urandom_range(62);
       j.dim = DIM_STEP * (1 + $urandom_range(15));
@@ -249,8 +320,11 @@ module tb_ow;
       j.beats = j.bf16 ? (elems + 31) / 32 : (elems + 15) / 16;
 
       // Some rows start just before a page end
-      if ($urandom_range(2) == 0)
-        next_addr = (next_addr / 4096 + 1) * 4096 - 64 * (1 + $urandom_range(6));
+      if ($urandom_range(2) == 0) begin
+        longint near_end;
+        near_end = (next_addr / 4096 + 1) * 4096 - 64 * (1 + $urandom_range(6));
+        if (near_end > next_addr) next_addr = near_end;
+      end
       j.out_addr = next_addr;
       next_addr += longint'(j.batch * j.beats * 64) + 64 * longint'($urandom_range(40));
 
@@ -266,7 +340,10 @@ module tb_ow;
           j.stat[s].poisoned = FEAT_CNT_W'(1 + $urandom_range(j.features - 1));
         end
       end
-      if (!j.rejected) begin
+      if (!j.rejected && j.backward) begin
+        make_rows(j, next_addr);
+      end else if (!j.rejected) begin
+        j.total_beats = j.batch * j.beats;
         for (int s = 0; s < j.batch; s++) begin
           longint row;
           row = j.out_addr + longint'(s) * longint'(j.beats) * 64;
@@ -277,6 +354,7 @@ module tb_ow;
             o.sample = s;
             o.beat = b;
             owner[row+longint'(b)*64] = o;
+            w_backward.push_back(1'b0);
           end
         end
       end
@@ -309,6 +387,22 @@ module tb_ow;
   bit next_flat_slot;
   bit last_read_bf16;
   resp_t responses[$];
+
+  int grad_jobs[$];
+  int grad_row;
+  int grad_beat;
+  int grad_gap;
+  bit grad_beat_taken;
+  bit grad_end_taken;
+  bit row_done_due;
+  int cov_grad_rows;
+  int cov_grad_splits;
+  int cov_grad_wr_first;
+  int cov_grad_run;
+  int cov_grad_run_max;
+  int cov_grad_done_held;
+  bit w_backward[$];
+  int w_count;
 
   aw_t aw_queue[$];
   w_t w_queue[$];
@@ -360,6 +454,7 @@ module tb_ow;
         cmd_ow_job.out_bf16 = j.bf16;
         cmd_ow_job.dense_first = j.dense_first;
         cmd_ow_job.out_addr = ADDR_W'(j.out_addr);
+        cmd_ow_job.backward = j.backward;
         cmd_ow_job_valid = 1'b1;
       end
     end
@@ -370,7 +465,9 @@ module tb_ow;
       j = jobs[next_job];
       j.accepted_stamp = cmd_ow_cycle;
       end_order.push_back(next_job);
-      if (!j.rejected) begin
+      if (!j.rejected && j.backward) begin
+        grad_jobs.push_back(next_job);
+      end else if (!j.rejected) begin
         for (int s = 0; s < j.batch; s++) begin
           offer_list_job.push_back(next_job);
           offer_list_sample.push_back(s);
@@ -485,6 +582,58 @@ module tb_ow;
     end
   endtask
 
+  // Gradient unit: rows beat by beat, then the job status
+  task automatic drive_grad();
+    job_c j;
+    if (grad_beat_taken) begin
+      grad_ow_beat_valid = 1'b0;
+      grad_beat_taken = 1'b0;
+      // Rows come back to back in the phases without W stalls
+      if (w_pct < 100 && $urandom_range(9) == 0) grad_gap = $urandom_range(12);
+    end
+    if (grad_end_taken) begin
+      grad_ow_end_valid = 1'b0;
+      grad_end_taken = 1'b0;
+      void'(grad_jobs.pop_front());
+      grad_row = 0;
+      grad_beat = 0;
+    end
+    if (grad_jobs.size() == 0) return;
+    j = jobs[grad_jobs[0]];
+
+    if (grad_gap > 0) begin
+      grad_gap--;
+    end else if (grad_row < j.rows.size()) begin
+      grow_t row;
+      row = j.rows[grad_row];
+      grad_ow_beat = gwbeat_t'({$urandom, $urandom, $urandom, $urandom});
+      grad_ow_beat.first = grad_beat == 0;
+      grad_ow_beat.last = grad_beat == row.beats - 1;
+      grad_ow_beat.data = pattern(j.index, grad_row, grad_beat);
+      if (grad_beat == 0) begin
+        grad_ow_beat.addr = ADDR_W'(row.addr);
+        grad_ow_beat.beats = ROW_BEATS_W'(row.beats);
+        grad_ow_beat.sample = SAMPLE_W'(row.sample);
+        grad_ow_beat.feature = FEAT_W'(row.feature);
+      end
+      grad_ow_beat_valid = 1'b1;
+    end else if (!grad_ow_beat_valid && !grad_ow_end_valid) begin
+      grad_ow_end = j.gend;
+      grad_ow_end_valid = 1'b1;
+    end
+
+    // Handshakes at the end of this cycle
+    if (grad_ow_beat_valid && ow_grad_beat_ready) begin
+      grad_beat_taken = 1'b1;
+      grad_beat++;
+      if (grad_beat == j.rows[grad_row].beats) begin
+        grad_row++;
+        grad_beat = 0;
+      end
+    end
+    if (grad_ow_end_valid && ow_grad_end_ready) grad_end_taken = 1'b1;
+  endtask
+
   // Write memory: addresses, data, responses
   task automatic complete_bursts();
     while (aw_queue.size() != 0) begin
@@ -505,6 +654,7 @@ module tb_ow;
       end
       b.job = -1;
       b.sample = -1;
+      b.row_end = 1'b0;
       for (int k = 0; k < count; k++) begin
         longint addr;
         w_t w;
@@ -525,6 +675,7 @@ module tb_ow;
             fail($sformatf("job %0d sample %0d beat %0d written twice", o.job, o.sample, o.beat));
           end
           written[addr] = 1'b1;
+          if (jobs[o.job].backward && o.row_last) b.row_end = 1'b1;
           jobs[o.job].beats_written++;
           if (w.data != pattern(o.job, o.sample, o.beat)) begin
             fail($sformatf("job %0d sample %0d beat %0d data differs", o.job, o.sample, o.beat));
@@ -538,6 +689,7 @@ module tb_ow;
         cov_errors_injected++;
       end
       b.due = cycle + longint'($urandom_range(b_delay_max, b_delay_min));
+      b.held = b.due - cycle;
       if (b.due < b_last_due) b.due = b_last_due;
       b_last_due = b.due;
       b_queue.push_back(b);
@@ -573,11 +725,26 @@ module tb_ow;
       aw.addr = longint'(m_axi_wr_awaddr);
       aw.len  = int'(m_axi_wr_awlen);
       if (aw.len != 15 && (aw.addr + longint'(aw.len + 1) * 64) % 4096 == 0) cov_page_splits++;
-      if (owner.exists(aw.addr)) jobs[owner[aw.addr].job].bursts_seen++;
+      if (owner.exists(aw.addr)) begin
+        owner_t o;
+        o = owner[aw.addr];
+        jobs[o.job].bursts_seen++;
+        if (jobs[o.job].backward && (aw.addr + longint'(aw.len + 1) * 64) % 4096 == 0 &&
+            o.beat + aw.len + 1 < jobs[o.job].rows[o.sample].beats)
+          cov_grad_splits++;
+      end
       aw_queue.push_back(aw);
     end
     if (m_axi_wr_wvalid && !m_axi_wr_wready) cov_w_stalls++;
     cov_w_run = (m_axi_wr_wvalid && m_axi_wr_wready) ? cov_w_run + 1 : 0;
+    // Jobs are written in ring order, so the count of W beats names the job
+    if (m_axi_wr_wvalid && m_axi_wr_wready && w_count < w_backward.size() && w_backward[w_count]) begin
+      cov_grad_run++;
+    end else begin
+      cov_grad_run = 0;
+    end
+    if (m_axi_wr_wvalid && m_axi_wr_wready) w_count++;
+    if (cov_grad_run > cov_grad_run_max) cov_grad_run_max = cov_grad_run;
     if (cov_w_run > cov_w_run_max) cov_w_run_max = cov_w_run;
     if (m_axi_wr_wvalid && m_axi_wr_wready) begin
       w_t w;
@@ -603,7 +770,17 @@ module tb_ow;
           j.last_b_stamp = cmd_ow_cycle;
           if (b.resp != AXI_RESP_OKAY && !j.failed) begin
             j.failed = 1'b1;
-            j.fail_sample = b.sample;
+            j.fail_sample = j.backward ? j.rows[b.sample].sample : b.sample;
+            j.fail_feature = j.backward ? j.rows[b.sample].feature : 0;
+          end
+          if (b.row_end) begin
+            if (b.sample != j.rows_done) begin
+              fail($sformatf("job %0d row %0d answered before row %0d", j.index, b.sample,
+                             j.rows_done));
+            end
+            j.rows_done++;
+            row_done_due = 1'b1;
+            if (b.held >= 200) cov_grad_done_held++;
           end
         end
       end
@@ -634,6 +811,42 @@ module tb_ow;
     if (j.rejected) begin
       expect_end.errs = err_bit(j.err);
       expect_end.first_err = j.err;
+    end else if (j.backward) begin
+      expect_end.errs = j.gend.errs;
+      expect_end.poisoned = j.gend.poisoned;
+      if (j.gend.errs != '0) begin
+        expect_end.first_err = j.gend.first_err;
+        expect_end.first_sample = j.gend.first_sample;
+        expect_end.first_feature = j.gend.first_feature;
+      end
+      if (j.failed) begin
+        expect_end.errs |= err_bit(ERR_WR);
+        if (j.gend.errs == '0) begin
+          expect_end.first_err = ERR_WR;
+          expect_end.first_sample = SAMPLE_W'(j.fail_sample);
+          expect_end.first_feature = FEAT_W'(j.fail_feature);
+          cov_grad_wr_first++;
+        end
+      end
+      if (j.beats_written != j.total_beats || j.bursts_done != j.bursts_seen ||
+          j.rows_done != j.rows.size()) begin
+        fail($sformatf(
+             "backward job %0d ended with %0d of %0d beats written, %0d of %0d responses, %0d of %0d rows answered",
+             j.index,
+             j.beats_written,
+             j.total_beats,
+             j.bursts_done,
+             j.bursts_seen,
+             j.rows_done,
+             j.rows.size()
+             ));
+      end
+      if (j.bursts_seen != j.bursts_min) begin
+        fail($sformatf(
+             "job %0d written in %0d bursts, expected %0d", j.index, j.bursts_seen, j.bursts_min));
+      end
+      cov_grad_rows += j.rows.size();
+      expect_end.end_stamp = j.last_b_stamp;
     end else begin
       sample_error = 1'b0;
       foreach (j.stat[s]) begin
@@ -765,6 +978,8 @@ module tb_ow;
       cmd_ow_job_valid = 1'b0;
       flat_ow_sample_valid = 1'b0;
       flat_ow_rd_valid = 1'b0;
+      grad_ow_beat_valid = 1'b0;
+      grad_ow_end_valid = 1'b0;
       m_axi_wr_awready = 1'b0;
       m_axi_wr_wready = 1'b0;
       m_axi_wr_bvalid = 1'b0;
@@ -772,7 +987,8 @@ module tb_ow;
       m_axi_wr_bresp = '0;
       cmd_ow_cycle = CYCLE_BASE;
       if (ow_cmd_job_ready || ow_flat_sample_ready || m_axi_wr_awvalid || m_axi_wr_wvalid ||
-          m_axi_wr_bready || ow_flat_rd_valid || ow_cmd_end_valid) begin
+          m_axi_wr_bready || ow_flat_rd_valid || ow_cmd_end_valid || ow_grad_beat_ready ||
+          ow_grad_end_ready || ow_grad_row_done) begin
         fail("valid or ready output during reset");
       end
     end else begin
@@ -787,9 +1003,17 @@ module tb_ow;
              ));
       end
 
+      // A row is answered in the cycle after the response of its last burst
+      if (ow_grad_row_done != row_done_due) begin
+        fail($sformatf("cycle %0d: row done %0d, expected %0d", cycle, ow_grad_row_done,
+                       row_done_due));
+      end
+      row_done_due = 1'b0;
+
       check_end();
       check_flat();
       drive_memory();
+      drive_grad();
       drive_jobs();
 
       if (next_job == JOBS && end_order.size() == 0 && responses.size() == 0) drain++;
@@ -823,9 +1047,15 @@ module tb_ow;
     $display("ow: %0d jobs with WR_ERR as first error, %0d rejected jobs held behind responses",
              cov_wr_first, cov_rejected_waited);
     $display("ow: %0d W beats in the longest unbroken run", cov_w_run_max);
+    $display("ow: %0d backward rows, %0d split at 4 KB, %0d answered after a response held 200 cycles",
+             cov_grad_rows, cov_grad_splits, cov_grad_done_held);
+    $display("ow: %0d backward jobs with WR_ERR as first error, %0d W beats in the longest backward run",
+             cov_grad_wr_first, cov_grad_run_max);
     if (cov_max_waiting != WR_OUTSTANDING || cov_page_splits == 0 || cov_w_first == 0 ||
         strays_sent == 0 || failed == 0 || cov_wr_first == 0 || cov_rejected_waited == 0 ||
-        cov_w_run_max < 64) begin
+        cov_w_run_max < 64 || cov_grad_splits == 0 || cov_grad_wr_first == 0 ||
+        cov_grad_done_held == 0 ||
+        cov_grad_run_max < 128) begin
       fail("a coverage goal above was never reached");
     end
     if (strays_seen != strays_sent)

@@ -5,7 +5,7 @@ TESTS += ow
 OW_DIR   := dv/unit/ow
 OW_BUILD := $(BUILD)/ow
 OW_SEEDS := 1 2
-OW_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_rst_sync.sv rtl/fsh_ow.sv
+OW_RTL   := rtl/fsh_pkg.sv rtl/fsh_fifo.sv rtl/fsh_rst_sync.sv rtl/fsh_ow_grad.sv rtl/fsh_ow.sv
 OW_CHK   := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_rst_sync_model.sv dv/chk/fsh_axi_wr_chk.sv \
             dv/chk/fsh_ow_chk.sv
 
