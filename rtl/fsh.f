@@ -53,6 +53,7 @@ rtl/fsh_ow.sv
 rtl/fsh_hot_tags.sv
 rtl/fsh_hot_data.sv
 rtl/fsh_hot_lookup.sv
+rtl/fsh_hot_upd.sv
 rtl/fsh_hot_fill_list.sv
 rtl/fsh_hot_fill_entry.sv
 rtl/fsh_hot_fill_rows.sv

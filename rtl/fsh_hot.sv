@@ -29,6 +29,10 @@ module fsh_hot
     output logic [HOT_BANKS-1:0][     AXI_DATA_W-1:0] hot_rob_rd_data,
     output logic [HOT_BANKS-1:0]                      hot_rob_rd_ue,
 
+    // Rows written by a backward job
+    input logic    grad_hot_upd_valid,
+    input gwbeat_t grad_hot_upd,
+
     // Pin and unpin jobs
     input  logic    cmd_hot_job_valid,
     output logic    hot_cmd_job_ready,
@@ -113,7 +117,19 @@ module fsh_hot
   logic count_side_corrected;
   logic count_side_ue;
 
+  // Write-update nets
+  logic upd_rd_en;
+  logic [SET_W-1:0] upd_rd_set;
+  logic upd_data_wr_en;
+  logic [HOT_BEAT_W-1:0] upd_data_wr_beat;
+  logic [AXI_DATA_W-1:0] upd_data_wr_data;
+  logic count_updated;
+
   // Data store nets
+  logic data_wr_en;
+  logic [HOT_BEAT_W-1:0] data_wr_beat;
+  logic [AXI_DATA_W-1:0] data_wr_data;
+  logic data_wr_from_read;
   logic [DATA_COUNT_W-1:0] data_corrected;
   logic [DATA_COUNT_W-1:0] data_uncorrected;
   logic data_inject_done;
@@ -148,10 +164,11 @@ module fsh_hot
 
   // Tag store
 
-  // Hand the read port to the fill engine while its job runs
-  assign tags_rd_en      = fill_active ? fill_tag_rd_en : lookup_rd_en;
+  // Hand the read port to the fill engine while its job runs. Lookups and
+  // write-updates belong to different jobs, which never overlap.
+  assign tags_rd_en      = fill_active ? fill_tag_rd_en : (lookup_rd_en || upd_rd_en);
   assign tags_rd_side_en = !fill_active && lookup_rd_side_en;
-  assign tags_rd_set     = fill_active ? fill_tag_rd_set : lookup_rd_set;
+  assign tags_rd_set     = fill_active ? fill_tag_rd_set : (upd_rd_en ? upd_rd_set : lookup_rd_set);
 
   fsh_hot_tags #(
       .HOT_SETS(HOT_SETS),
@@ -193,7 +210,35 @@ module fsh_hot
       .inject_done (tags_inject_done)
   );
 
+  // Write-update
+
+  fsh_hot_upd #(
+      .HOT_SETS(HOT_SETS),
+      .HOT_WAYS(HOT_WAYS)
+  ) u_upd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .grad_hot_upd_valid(grad_hot_upd_valid),
+      .grad_hot_upd      (grad_hot_upd),
+      .tag_rd_en         (upd_rd_en),
+      .tag_rd_set        (upd_rd_set),
+      .tag_rd_tag        (tags_rd_tag),
+      .tag_rd_parity_ok  (tags_rd_parity_ok),
+      .tag_rd_valid      (tags_rd_valid),
+      .data_wr_en        (upd_data_wr_en),
+      .data_wr_beat      (upd_data_wr_beat),
+      .data_wr_data      (upd_data_wr_data),
+      .count_updated     (count_updated)
+  );
+
   // Data store
+
+  // The fill engine is idle during a backward job, so its writes and the
+  // updates never meet. An update is no pin write and takes no injection.
+  assign data_wr_en        = fill_data_wr_en || upd_data_wr_en;
+  assign data_wr_beat      = upd_data_wr_en ? upd_data_wr_beat : fill_data_wr_beat;
+  assign data_wr_data      = upd_data_wr_en ? upd_data_wr_data : fill_data_wr_data;
+  assign data_wr_from_read = fill_data_wr_from_read && !upd_data_wr_en;
 
   fsh_hot_data #(
       .HOT_BEATS(HOT_BEATS)
@@ -207,10 +252,10 @@ module fsh_hot
       .rd_ue         (hot_rob_rd_ue),
       .rd_corrected  (data_corrected),
       .rd_uncorrected(data_uncorrected),
-      .wr_en         (fill_data_wr_en),
-      .wr_beat       (fill_data_wr_beat),
-      .wr_data       (fill_data_wr_data),
-      .wr_from_read  (fill_data_wr_from_read),
+      .wr_en         (data_wr_en),
+      .wr_beat       (data_wr_beat),
+      .wr_data       (data_wr_data),
+      .wr_from_read  (data_wr_from_read),
       .inject_arm    (cmd_hot_inject_arm && cmd_hot_inject.target == HOT_INJ_DATA),
       .inject        (cmd_hot_inject),
       .inject_done   (data_inject_done)
@@ -291,6 +336,7 @@ module fsh_hot
           HOT_CNT_HITS: inc = INC_W'(count_hit);
           HOT_CNT_CORRECTED: inc = INC_W'(data_corrected) + INC_W'(count_side_corrected);
           HOT_CNT_UNCORRECTED: inc = INC_W'(data_uncorrected) + INC_W'(count_side_ue);
+          HOT_CNT_UPDATED: inc = INC_W'(count_updated);
           default: inc = INC_W'(count_parity);
         endcase
       end

@@ -24,6 +24,8 @@ module fsh_hot_chk
     input logic        [   HOT_BANKS-1:0][  HOT_CODEWORDS-1:0] rob_hot_rd_check,
     input logic        [   HOT_BANKS-1:0][     AXI_DATA_W-1:0] hot_rob_rd_data,
     input logic        [   HOT_BANKS-1:0]                      hot_rob_rd_ue,
+    input logic                                                grad_hot_upd_valid,
+    input gwbeat_t                                             grad_hot_upd,
     input logic        [HOT_COUNTERS-1:0][  HOT_COUNTER_W-1:0] hot_cmd_count,
     input logic        [HOT_COUNTERS-1:0]                      cmd_hot_count_clear,
     input logic                                                cmd_hot_inject_arm,
@@ -52,6 +54,10 @@ module fsh_hot_chk
     input logic     [                 AXI_DATA_W-1:0] data_wr_data,
     input logic     [                   HOT_BEAT_W:0] fill_beats,
     input logic     [$clog2(HOT_SETS*HOT_WAYS+1)-1:0] entries,
+    input logic                                       upd_rd_en,
+    input logic                                       upd_wr_en,
+    input logic     [                 HOT_BEAT_W-1:0] upd_wr_beat,
+    input logic     [                 AXI_DATA_W-1:0] upd_wr_data,
 
     // Internals
     input logic                                lookup_compare,
@@ -126,6 +132,20 @@ module fsh_hot_chk
         rob_hot_rd_en[bank]))
     else $error("fsh_hot_chk: bank %0d read while its write is applied", bank);
   end : g_bank_rw
+
+  // Write-update: only during backward jobs, never beside a lookup, a fill or a read
+
+  a_upd_alone :
+  assert property (grad_hot_upd_valid |-> !fill_active)
+  else $error("fsh_hot_chk: row update while the fill engine runs");
+
+  a_upd_tag_port :
+  assert property (!(upd_rd_en && (lookup_rd_en || fill_active)))
+  else $error("fsh_hot_chk: update and lookup or fill read the tag store in one cycle");
+
+  a_upd_data_port :
+  assert property (upd_wr_en |-> !data_wr_en && (rob_hot_rd_en == '0))
+  else $error("fsh_hot_chk: update write beside a fill write or a data-store read");
 
   // Fill pointer and data writes
 
@@ -253,6 +273,104 @@ module fsh_hot_chk
         "fsh_hot_chk: hit on beat %0d, no valid way of set %0d holds the row", hot_issue_row.beat, hit_set
     );
 
+  // Row updates land on the beats of the valid FP32 entry of the row, from
+  // its first beat, and nowhere else. Each input beat is written three
+  // cycles later. A set with an injected tag flip is left unchecked.
+  localparam int UPD_LAT = 3;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  sure;
+    logic                  write;
+    logic [HOT_BEAT_W-1:0] beat;
+    logic [AXI_DATA_W-1:0] data;
+  } upd_exp_t;
+
+  upd_exp_t upd_exp;
+  int upd_hits;
+  upd_exp_t upd_pipe_q[UPD_LAT];
+  logic upd_row_hit_q;
+  logic upd_row_sure_q;
+  int upd_row_base_q;
+  int upd_row_next_q;
+  int upd_row_beats_q;
+
+  always_comb begin
+    logic [SET_W-1:0] set;
+    logic flipped;
+    int base;
+    set = SET_W'(hot_set_fold(grad_hot_upd.addr[ADDR_W-1:4], SET_W));
+    upd_hits = 0;
+    flipped = 1'b0;
+    base = 0;
+    for (int way = 0; way < HOT_WAYS; way++) begin
+      if (tags_valid[set][way] && tag_flipped_q[set][way]) flipped = 1'b1;
+      if (tags_valid[set][way] && !tag_flipped_q[set][way] &&
+          shadow_tag[set][way].addr == grad_hot_upd.addr[ADDR_W-1:4] &&
+          shadow_tag[set][way].fmt == FMT_FP32 &&
+          int'(shadow_tag[set][way].dim) + 1 == int'(grad_hot_upd.beats)) begin
+        upd_hits++;
+        base = int'(shadow_tag[set][way].beat);
+      end
+    end
+    upd_exp = '0;
+    upd_exp.valid = grad_hot_upd_valid;
+    upd_exp.data = grad_hot_upd.data;
+    if (grad_hot_upd.first) begin
+      upd_exp.sure  = !flipped;
+      upd_exp.write = upd_hits != 0;
+      upd_exp.beat  = HOT_BEAT_W'(base);
+    end else begin
+      upd_exp.sure  = upd_row_sure_q;
+      upd_exp.write = upd_row_hit_q && upd_row_next_q < upd_row_beats_q;
+      upd_exp.beat  = HOT_BEAT_W'(upd_row_base_q + upd_row_next_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < UPD_LAT; stage++) upd_pipe_q[stage] <= '0;
+      upd_row_hit_q <= 1'b0;
+    end else begin
+      upd_pipe_q[0] <= upd_exp;
+      for (int stage = 1; stage < UPD_LAT; stage++) upd_pipe_q[stage] <= upd_pipe_q[stage-1];
+      if (grad_hot_upd_valid) begin
+        upd_row_hit_q <= grad_hot_upd.first ? upd_exp.write : upd_row_hit_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grad_hot_upd_valid && grad_hot_upd.first) begin
+      upd_row_sure_q  <= upd_exp.sure;
+      upd_row_base_q  <= int'(upd_exp.beat);
+      upd_row_next_q  <= 1;
+      upd_row_beats_q <= int'(grad_hot_upd.beats);
+    end else if (grad_hot_upd_valid) begin
+      upd_row_next_q <= upd_row_next_q + 1;
+    end
+  end
+
+  a_upd_one_way :
+  assert property (upd_exp.valid && grad_hot_upd.first && upd_exp.sure |->
+      upd_hits <= 1)
+  else $error("fsh_hot_chk: row update matches more than one way");
+
+  a_upd_write :
+  assert property (!upd_pipe_q[UPD_LAT-1].sure ||
+      (upd_wr_en == (upd_pipe_q[UPD_LAT-1].valid && upd_pipe_q[UPD_LAT-1].write)))
+  else $error("fsh_hot_chk: row update write %0d, expected %0d", upd_wr_en,
+              upd_pipe_q[UPD_LAT-1].valid && upd_pipe_q[UPD_LAT-1].write);
+
+  a_upd_beat :
+  assert property (upd_wr_en && upd_pipe_q[UPD_LAT-1].sure |->
+      upd_wr_beat == upd_pipe_q[UPD_LAT-1].beat && upd_wr_data == upd_pipe_q[UPD_LAT-1].data)
+  else $error("fsh_hot_chk: row update wrote beat %0d, expected beat %0d of the hit entry",
+              upd_wr_beat, upd_pipe_q[UPD_LAT-1].beat);
+
+  c_upd_write :
+  cover property (upd_wr_en);
+
   a_entries :
   assert property (int'(entries) == $countones(tags_valid))
   else $error("fsh_hot_chk: entry count %0d, %0d ways valid", entries, $countones(tags_valid));
@@ -269,6 +387,9 @@ module fsh_hot_chk
     if (data_wr_en && int'(data_wr_beat) < HOT_BEATS) begin
       shadow_data[data_wr_beat] <= data_wr_data;
     end
+    if (upd_wr_en && int'(upd_wr_beat) < HOT_BEATS) begin
+      shadow_data[upd_wr_beat] <= upd_wr_data;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -278,6 +399,9 @@ module fsh_hot_chk
     end else begin
       if (data_wr_en && int'(data_wr_beat) < HOT_BEATS) begin
         beat_written_q[data_wr_beat] <= 1'b1;
+      end
+      if (upd_wr_en && int'(upd_wr_beat) < HOT_BEATS) begin
+        beat_written_q[upd_wr_beat] <= 1'b1;
       end
       rd_valid_q <= rob_hot_rd_en;
     end
@@ -374,6 +498,8 @@ bind fsh_hot fsh_hot_chk #(
     .rob_hot_rd_check   (rob_hot_rd_check),
     .hot_rob_rd_data    (hot_rob_rd_data),
     .hot_rob_rd_ue      (hot_rob_rd_ue),
+    .grad_hot_upd_valid (grad_hot_upd_valid),
+    .grad_hot_upd       (grad_hot_upd),
     .hot_cmd_count      (hot_cmd_count),
     .cmd_hot_count_clear(cmd_hot_count_clear),
     .cmd_hot_inject_arm (cmd_hot_inject_arm),
@@ -400,6 +526,10 @@ bind fsh_hot fsh_hot_chk #(
     .data_wr_data       (fill_data_wr_data),
     .fill_beats         (fill_beats),
     .entries            (tags_entries),
+    .upd_rd_en          (upd_rd_en),
+    .upd_wr_en          (upd_data_wr_en),
+    .upd_wr_beat        (upd_data_wr_beat),
+    .upd_wr_data        (upd_data_wr_data),
     .lookup_compare     (u_lookup.s2_look_q),
     .lookup_way_match   (u_lookup.way_match),
     .fifo_push_valid    (u_lookup.s3_valid_q),

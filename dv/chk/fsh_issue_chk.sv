@@ -12,6 +12,9 @@ module fsh_issue_chk
     input logic                                         row_alloc,
     input logic                                         row_hot,
     input logic       [NUM_RD_PORTS-1:0]                rowq_push,
+    input logic                                         grad_issue_rd_valid,
+    input logic                                         issue_grad_rd_ready,
+    input drd_t                                         grad_issue_rd,
     input logic                                         issue_cmd_creq_ready,
     input logic       [             2:0]                issue_idx_creq_ready,
     input logic       [NUM_RD_PORTS-1:0]                m_axi_rd_arvalid,
@@ -37,6 +40,7 @@ module fsh_issue_chk
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) edge_seen && !rst_n |->
       (m_axi_rd_arvalid == '0) && !issue_hot_row_ready && !issue_cmd_creq_ready &&
+      !issue_grad_rd_ready &&
       (issue_idx_creq_ready == '0) && !issue_rob_alloc_valid)
   else $error("fsh_issue_chk: valid or ready set during reset");
 
@@ -128,6 +132,7 @@ module fsh_issue_chk
   logic [ROB_ENTRIES-1:0] entry_hot_q;
   logic [NUM_RD_PORTS-1:0][AXI_LEN_W-1:0] burst_len_q;
   logic [NUM_RD_PORTS-1:0][AXI_ID_W-1:0] burst_id_q;
+  logic [NUM_RD_PORTS-1:0][ADDR_W-1:0] burst_addr_q;
   logic [NUM_RD_PORTS-1:0] burst_row;
   logic [NUM_RD_PORTS-1:0] burst_last;
   logic [NUM_RD_PORTS-1:0] burst_fits;
@@ -136,8 +141,9 @@ module fsh_issue_chk
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_RD_PORTS; p++) begin
       if (ar_fire[p]) begin
-        burst_len_q[p] <= m_axi_rd_arlen[p];
-        burst_id_q[p]  <= m_axi_rd_arid[p];
+        burst_len_q[p]  <= m_axi_rd_arlen[p];
+        burst_id_q[p]   <= m_axi_rd_arid[p];
+        burst_addr_q[p] <= m_axi_rd_araddr[p];
       end
     end
   end
@@ -153,7 +159,7 @@ module fsh_issue_chk
       burst = issue_rob_burst[p];
       start = burst.beat - entry_beat_q[burst.entry];
       stop = int'(start) + int'(burst_len_q[p]) + 1;
-      burst_row[p] = issue_rob_burst_valid[p] && !burst.ctl;
+      burst_row[p] = issue_rob_burst_valid[p] && !burst.ctl && !burst.direct;
       burst_last[p] = entry_sent_q[burst.entry] + ROB_BURSTS_W'(1) == entry_bursts_q[burst.entry];
       burst_fits[p] = (start == ROB_BEAT_W'(entry_asked_q[burst.entry])) &&
           (entry_sent_q[burst.entry] < entry_bursts_q[burst.entry]) &&
@@ -217,7 +223,90 @@ module fsh_issue_chk
     else $error("fsh_issue_chk: port %0d burst for hit row %0d", p, issue_rob_burst[p].entry);
   end
 
+  // Direct reads: bursts in request order on the named port, split at 4 KB,
+  // each landing where the request's beats before it end
+  typedef struct packed {
+    logic [ADDR_W-1:0]      addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [GRAD_TAG_W-1:0]  tag;
+    logic [ROB_BEAT_W-1:0]  beat;
+  } direct_burst_t;
+
+  direct_burst_t direct_q[NUM_RD_PORTS][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_RD_PORTS; p++) direct_q[p].delete();
+    end else begin
+      if (grad_issue_rd_valid && issue_grad_rd_ready) begin
+        int port;
+        int start;
+        int first;
+        direct_burst_t burst;
+        port  = (NUM_RD_PORTS == 1) ? 0 : int'(grad_issue_rd.port);
+        start = int'(grad_issue_rd.addr[11:BEAT_OFFSET_W]);
+        first = (start + int'(grad_issue_rd.beats) > PAGE_BEATS) ? PAGE_BEATS - start :
+            int'(grad_issue_rd.beats);
+        burst.addr = grad_issue_rd.addr;
+        burst.len  = AXI_LEN_W'(first - 1);
+        burst.tag  = grad_issue_rd.tag;
+        burst.beat = grad_issue_rd.beat;
+        direct_q[port].push_back(burst);
+        if (first < int'(grad_issue_rd.beats)) begin
+          burst.addr = grad_issue_rd.addr + ADDR_W'(first * BEAT_BYTES);
+          burst.len  = AXI_LEN_W'(int'(grad_issue_rd.beats) - first - 1);
+          burst.beat = grad_issue_rd.beat + ROB_BEAT_W'(first);
+          direct_q[port].push_back(burst);
+        end
+      end
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        if (issue_rob_burst_valid[p] && issue_rob_burst[p].direct && direct_q[p].size() != 0) begin
+          void'(direct_q[p].pop_front());
+        end
+      end
+    end
+  end
+
+  a_direct_rd_hold :
+  assert property (grad_issue_rd_valid && !issue_grad_rd_ready |=> grad_issue_rd_valid && $stable(
+      grad_issue_rd
+  ))
+  else $error("fsh_issue_chk: direct read changed while refused");
+
+  a_direct_rd_shape :
+  assert property (grad_issue_rd_valid |-> grad_issue_rd.beats != '0 &&
+      int'(grad_issue_rd.beats) <= GRAD_ROW_BEATS_MAX &&
+      grad_issue_rd.addr[BEAT_OFFSET_W-1:0] == '0 &&
+      (NUM_RD_PORTS > 1 || grad_issue_rd.port == '0))
+  else $error("fsh_issue_chk: direct read of %0d beats at %012h on port %0d",
+              grad_issue_rd.beats, grad_issue_rd.addr, grad_issue_rd.port);
+
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_direct
+    a_direct_burst :
+    assert property (issue_rob_burst_valid[p] && issue_rob_burst[p].direct |->
+        !issue_rob_burst[p].ctl && !issue_rob_burst[p].sb_en && direct_q[p].size() != 0 &&
+        burst_addr_q[p] == direct_q[p][0].addr && burst_len_q[p] == direct_q[p][0].len &&
+        issue_rob_burst[p].entry == direct_q[p][0].tag &&
+        issue_rob_burst[p].beat == direct_q[p][0].beat)
+    else
+      $error(
+          "fsh_issue_chk: port %0d direct burst at %012h of %0d beats landing at tag %0d beat %0d, not the next one asked for",
+          p,
+          burst_addr_q[p],
+          int'(burst_len_q[p]) + 1,
+          issue_rob_burst[p].entry,
+          issue_rob_burst[p].beat
+      );
+  end
+
   // Cover points
+  c_issue_direct_split :
+  cover property (grad_issue_rd_valid && issue_grad_rd_ready &&
+      int'(grad_issue_rd.addr[11:BEAT_OFFSET_W]) + int'(grad_issue_rd.beats) > PAGE_BEATS);
+
+  c_issue_direct_beside_row :
+  cover property (grad_issue_rd_valid && issue_grad_rd_ready && row_alloc);
+
   c_issue_hot :
   cover property (issue_rob_alloc_valid && issue_rob_alloc.hot);
 
@@ -236,6 +325,9 @@ bind fsh_issue fsh_issue_chk #(
     .row_alloc              (row_alloc),
     .row_hot                (row_hot),
     .rowq_push              (rowq_push),
+    .grad_issue_rd_valid    (grad_issue_rd_valid),
+    .issue_grad_rd_ready    (issue_grad_rd_ready),
+    .grad_issue_rd          (grad_issue_rd),
     .issue_cmd_creq_ready   (issue_cmd_creq_ready),
     .issue_idx_creq_ready   (issue_idx_creq_ready),
     .m_axi_rd_arvalid       (m_axi_rd_arvalid),

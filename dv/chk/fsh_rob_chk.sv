@@ -11,6 +11,7 @@ module fsh_rob_chk
     input logic       [NUM_RD_PORTS-1:0]                    m_axi_rd_rready,
     input logic       [NUM_RD_PORTS-1:0][     AXI_ID_W-1:0] m_axi_rd_rid,
     input logic       [NUM_RD_PORTS-1:0]                    m_axi_rd_rlast,
+    input logic       [NUM_RD_PORTS-1:0]                    rob_grad_beat_valid,
     input logic                                             rob_ctl_resp_valid,
     input logic                                             rob_idx_bag_ready,
     input logic                                             rob_deq_valid,
@@ -81,6 +82,63 @@ module fsh_rob_chk
     a_entry_one_port :
     assert property (!(beat_valid[0] && beat_valid[1] && (beat_entry[0] == beat_entry[1])))
     else $error("fsh_rob_chk: entry %0d written by both ports", beat_entry[0]);
+  end
+
+  // Direct IDs, from their ID-table write to the beat with RLAST. Their beats
+  // go to the gradient unit two cycles after the R handshake and never to a
+  // line store, so no row-table entry or scale-and-bias word sees them.
+  localparam int IDS = 1 << RD_ID_W;
+
+  logic [NUM_RD_PORTS-1:0][IDS-1:0] direct_live_q;
+  logic [NUM_RD_PORTS-1:0] r1_valid_q;
+  logic [NUM_RD_PORTS-1:0][AXI_ID_W-1:0] r1_id_q;
+  logic [NUM_RD_PORTS-1:0] r1_last_q;
+  logic [NUM_RD_PORTS-1:0] r1_direct;
+  logic [NUM_RD_PORTS-1:0] r2_direct_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RD_PORTS; p++) begin
+      r1_direct[p] = r1_valid_q[p] && !r1_id_q[p][AXI_ID_W-1] &&
+          direct_live_q[p][r1_id_q[p][RD_ID_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_live_q <= '0;
+      r1_valid_q    <= '0;
+      r2_direct_q   <= '0;
+    end else begin
+      r1_valid_q  <= m_axi_rd_rvalid;
+      r2_direct_q <= r1_direct;
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        if (r1_direct[p] && r1_last_q[p]) begin
+          direct_live_q[p][r1_id_q[p][RD_ID_W-1:0]] <= 1'b0;
+        end
+        if (issue_rob_burst_valid[p] && !issue_rob_burst[p].ctl) begin
+          direct_live_q[p][issue_rob_burst[p].id] <= issue_rob_burst[p].direct;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r1_id_q   <= m_axi_rd_rid;
+    r1_last_q <= m_axi_rd_rlast;
+  end
+
+  for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_direct
+    a_direct_beat :
+    assert property (rob_grad_beat_valid[p] == r2_direct_q[p])
+    else $error("fsh_rob_chk: port %0d direct beat %0d, expected %0d", p, rob_grad_beat_valid[p],
+                r2_direct_q[p]);
+
+    a_direct_no_line :
+    assert property (r2_direct_q[p] |-> !beat_valid[p])
+    else $error("fsh_rob_chk: port %0d direct beat written to the line store", p);
+
+    c_direct_beat :
+    cover property (rob_grad_beat_valid[p]);
   end
 
   // Enabled cycles since the last piece into each accumulator lane half
@@ -363,6 +421,7 @@ bind fsh_rob fsh_rob_chk #(
     .m_axi_rd_rready        (m_axi_rd_rready),
     .m_axi_rd_rid           (m_axi_rd_rid),
     .m_axi_rd_rlast         (m_axi_rd_rlast),
+    .rob_grad_beat_valid    (rob_grad_beat_valid),
     .rob_ctl_resp_valid     (rob_ctl_resp_valid),
     .rob_idx_bag_ready      (rob_idx_bag_ready),
     .rob_deq_valid          (rob_deq_valid),

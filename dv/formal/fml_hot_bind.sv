@@ -1,5 +1,8 @@
 // Tag store checks in simulation
 
+// A write-update rewrites the beats of its own valid entry, which fsh_hot_chk
+// checks, so only the fill engine's writes are held to the frozen beats.
+
 bind fsh_hot fml_hot_chk #(
     .HOT_SETS (HOT_SETS),
     .HOT_WAYS (HOT_WAYS),
@@ -28,6 +31,6 @@ bind fsh_hot fml_hot_chk #(
     .inject             (u_tags.inject),
     .tags_valid         (u_tags.valid_q),
     .tags_busy          (u_tags.busy_q),
-    .data_wr_en         (u_data.wr_en),
+    .data_wr_en         (u_data.wr_en && !u_upd.data_wr_en),
     .data_wr_beat       (u_data.wr_beat)
 );

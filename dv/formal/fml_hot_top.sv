@@ -159,6 +159,8 @@ module fml_hot_top
       .rob_hot_rd_check   ('0),
       .hot_rob_rd_data    (),
       .hot_rob_rd_ue      (),
+      .grad_hot_upd_valid (1'b0),
+      .grad_hot_upd       ('0),
       .cmd_hot_job_valid  (cmd_hot_job_valid),
       .hot_cmd_job_ready  (hot_cmd_job_ready),
       .cmd_hot_job        (any_job_data),

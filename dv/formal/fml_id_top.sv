@@ -17,6 +17,14 @@ module fml_id_top
     input logic [ROW_BEATS_W-1:0] any_row_beats,
     input logic                   any_row_poison,
 
+    // Free choices of the gradient unit
+    input logic                   any_direct,
+    input logic [          11:6] any_direct_addr,
+    input logic [ROW_BEATS_W-1:0] any_direct_beats,
+    input logic [  RD_PORT_W-1:0] any_direct_port,
+    input logic [ GRAD_TAG_W-1:0] any_direct_tag,
+    input logic [ ROB_BEAT_W-1:0] any_direct_beat,
+
     // Free choices of the reorder buffer and the memory
     input logic                                   any_entry_free,
     input logic [P-1:0]                           any_arready,
@@ -31,6 +39,8 @@ module fml_id_top
   logic idx_issue_row_valid;
   logic issue_idx_row_ready;
   rowreq_t idx_issue_row;
+  logic grad_issue_rd_valid;
+  drd_t grad_issue_rd;
   hotreq_t hot_issue_row;
   logic [P-1:0] m_axi_rd_arvalid;
   logic [P-1:0][ADDR_W-1:0] m_axi_rd_araddr;
@@ -64,6 +74,20 @@ module fml_id_top
     idx_issue_row.beats = (any_row_beats == '0 || int'(any_row_beats) > ROW_BEATS_MAX) ?
         ROW_BEATS_W'(1) : any_row_beats;
     idx_issue_row.poison = any_row_poison;
+  end
+
+  // Gradient unit stand-in: direct reads of 1 to 16 beats anywhere in a page,
+  // on either port, limited only by the issuer's IDs
+  assign grad_issue_rd_valid = rst_n && any_direct;
+
+  always_comb begin
+    grad_issue_rd = '0;
+    grad_issue_rd.port = any_direct_port;
+    grad_issue_rd.addr[11:6] = any_direct_addr;
+    grad_issue_rd.beats = (any_direct_beats == '0 || int'(any_direct_beats) > GRAD_ROW_BEATS_MAX) ?
+        ROW_BEATS_W'(1) : any_direct_beats;
+    grad_issue_rd.tag = any_direct_tag;
+    grad_issue_rd.beat = any_direct_beat;
   end
 
   // Every request misses the hot-row cache
@@ -119,6 +143,9 @@ module fml_id_top
       .hot_issue_row_valid    (idx_issue_row_valid),
       .issue_hot_row_ready    (issue_idx_row_ready),
       .hot_issue_row          (hot_issue_row),
+      .grad_issue_rd_valid    (grad_issue_rd_valid),
+      .issue_grad_rd_ready    (),
+      .grad_issue_rd          (grad_issue_rd),
       .cmd_issue_creq_valid   (1'b0),
       .issue_cmd_creq_ready   (),
       .cmd_issue_creq         ('0),
@@ -166,6 +193,8 @@ module fml_id_top
         .beat_entry   (),
         .beat_err     (),
         .beat_last    (),
+        .direct_valid (),
+        .direct_beat  (),
         .bank_rd_en   ('0),
         .bank_rd_addr ('0),
         .bank_rd_data (),
@@ -236,6 +265,7 @@ module fml_id_top
     logic                   sb_en;
     logic [ROW_BEATS_W-1:0] sb_beat;
     logic [2:0]             sb_word;
+    logic                   direct;
   } queued_t;
 
   logic settled_q;
@@ -256,15 +286,29 @@ module fml_id_top
         (!row.split || int'(row.beat_addr[PAGE_BEAT_W-1:0]) + int'(row.first_beats) == PAGE_BEATS);
   endfunction
 
+  function automatic logic direct_ok(drd_t direct);
+    return direct.beats != '0 && int'(direct.beats) <= GRAD_ROW_BEATS_MAX;
+  endfunction
+
   logic u_row_skid_ok;
+  logic u_direct_skid_ok;
   logic ctl_idle;
 
   always_comb begin
     if (rst_n) begin
       assert (u_row_skid_ok);
+      assert (u_direct_skid_ok);
       assert (ctl_idle);
     end
   end
+
+  assign u_direct_skid_ok = (!u_issue.u_direct_skid.skid_out_valid_q || direct_ok(
+      u_issue.u_direct_skid.skid_out_data_q
+  )) && (!u_issue.u_direct_skid.skid_hold_valid_q || (direct_ok(
+      u_issue.u_direct_skid.skid_hold_data_q
+  ) && u_issue.u_direct_skid.skid_out_valid_q)) &&
+      (!settled_q ||
+       u_issue.u_direct_skid.skid_in_ready_q == !u_issue.u_direct_skid.skid_hold_valid_q);
 
   assign u_row_skid_ok = (!u_issue.u_row_skid.skid_out_valid_q || row_ok(
       u_issue.u_row_skid.skid_out_data_q

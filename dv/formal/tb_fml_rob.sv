@@ -28,6 +28,12 @@ module tb_fml_rob;
   logic any_grant;
   logic any_write;
   logic any_entry_free;
+  logic any_direct;
+  logic [11:6] any_direct_addr;
+  logic [ROW_BEATS_W-1:0] any_direct_beats;
+  logic [RD_PORT_W-1:0] any_direct_port;
+  logic [GRAD_TAG_W-1:0] any_direct_tag;
+  logic [ROB_BEAT_W-1:0] any_direct_beat;
   logic [P-1:0] any_arready;
   logic [P-1:0] any_beat;
   logic [P-1:0][$clog2(IDS)-1:0] any_beat_id;
@@ -68,6 +74,12 @@ module tb_fml_rob;
       .any_row_addr  (any_row_addr),
       .any_row_beats (any_row_beats),
       .any_row_poison(any_row_poison),
+      .any_direct    (any_direct),
+      .any_direct_addr(any_direct_addr),
+      .any_direct_beats(any_direct_beats),
+      .any_direct_port(any_direct_port),
+      .any_direct_tag(any_direct_tag),
+      .any_direct_beat(any_direct_beat),
       .any_entry_free(any_entry_free),
       .any_arready   (any_arready),
       .any_beat      (any_beat),
@@ -80,6 +92,7 @@ module tb_fml_rob;
   int second_rows;
   int id_waits;
   int splits;
+  int direct_bursts;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -90,6 +103,10 @@ module tb_fml_rob;
       end
       if (u_rob.u_issue.id_credit_q[0] == '0) id_waits++;
       if (u_rob.u_issue.row_alloc && u_rob.u_issue.row_split && u_rob.u_issue.row_data) splits++;
+      for (int port = 0; port < P; port++) begin
+        if (u_id.u_issue.issue_rob_burst_valid[port] && u_id.u_issue.issue_rob_burst[port].direct)
+          direct_bursts++;
+      end
     end
   end
 
@@ -120,6 +137,12 @@ module tb_fml_rob;
       any_grant = $urandom_range(1);
       any_write = $urandom_range(1);
       any_entry_free = $urandom_range(3) == 0;
+      any_direct = $urandom_range(3) == 0;
+      any_direct_addr = 6'($urandom);
+      any_direct_beats = ROW_BEATS_W'($urandom_range(GRAD_ROW_BEATS_MAX, 1));
+      any_direct_port = RD_PORT_W'($urandom);
+      any_direct_tag = GRAD_TAG_W'($urandom);
+      any_direct_beat = ROB_BEAT_W'($urandom);
       any_arready = P'($urandom);
       for (int port = 0; port < P; port++) any_beat[port] = $urandom_range(99) < beat_rate;
       for (int port = 0; port < P; port++) any_beat_id[port] = $clog2(IDS)'($urandom);
@@ -127,9 +150,10 @@ module tb_fml_rob;
       @(negedge clk);
     end
     $display(
-        "fml_rob: %0d rows released, %0d after the first of their bag, %0d row splits, %0d cycles out of IDs",
-        rows, second_rows, splits, id_waits);
-    if (rows != 0 && second_rows != 0 && splits != 0 && id_waits != 0) $display("PASS fml_rob");
+        "fml_rob: %0d rows released, %0d after the first of their bag, %0d row splits, %0d cycles out of IDs, %0d direct bursts in the ID harness",
+        rows, second_rows, splits, id_waits, direct_bursts);
+    if (rows != 0 && second_rows != 0 && splits != 0 && id_waits != 0 && direct_bursts != 0)
+      $display("PASS fml_rob");
     else $display("FAIL fml_rob: coverage");
     $finish;
   end

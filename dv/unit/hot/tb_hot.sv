@@ -54,6 +54,8 @@ module tb_hot;
   logic cmd_hot_inject_arm;
   hot_inject_t cmd_hot_inject;
   logic hot_cmd_inject_done;
+  logic grad_hot_upd_valid;
+  gwbeat_t grad_hot_upd;
 
   fsh_hot #(
       .HOT_SETS (HOT_SETS),
@@ -74,6 +76,8 @@ module tb_hot;
       .rob_hot_rd_check   (rob_hot_rd_check),
       .hot_rob_rd_data    (hot_rob_rd_data),
       .hot_rob_rd_ue      (hot_rob_rd_ue),
+      .grad_hot_upd_valid (grad_hot_upd_valid),
+      .grad_hot_upd       (grad_hot_upd),
       .cmd_hot_job_valid  (cmd_hot_job_valid),
       .hot_cmd_job_ready  (hot_cmd_job_ready),
       .cmd_hot_job        (cmd_hot_job),
@@ -1823,6 +1827,172 @@ module tb_hot;
   endtask
 
   // One request a cycle with the issuer always ready, in order
+  // Write-update of backward job rows
+
+  typedef struct {
+    u64_t addr;
+    int beats;
+    line_t data[];
+  } upd_s;
+
+  int upd_hits;
+  int upd_dim_misses;
+  int upd_fmt_misses;
+  int upd_parity_misses;
+  int upd_misses;
+
+  // Apply a row to the model: a valid FP32 entry of the row's address and D
+  // with good tag parity takes the row's beats from its first beat
+  function automatic void model_update(upd_s update);
+    int set;
+    bit parity_bad;
+    bit near;
+    set = set_of(update.addr);
+    parity_bad = 0;
+    near = 0;
+    for (int w = 0; w < HOT_WAYS; w++) begin
+      hot_tag_t tag;
+      if (!ways[set][w].valid) continue;
+      tag = hot_tag_t'(ways[set][w].tag);
+      if (^ways[set][w].tag) begin
+        parity_bad = 1;
+        continue;
+      end
+      if (tag.addr != update.addr[47:4]) continue;
+      if (tag.fmt == FMT_FP32 && int'(tag.dim) + 1 == update.beats) begin
+        for (int k = 0; k < update.beats; k++) begin
+          int beat;
+          beat = int'(tag.beat) + k;
+          store[beat] = update.data[k];
+          store_known[beat] = 1;
+          for (int cw = 0; cw < HOT_CODEWORDS; cw++) store_flip.delete(beat * HOT_CODEWORDS + cw);
+        end
+        count[HOT_CNT_UPDATED]++;
+        upd_hits++;
+        return;
+      end
+      near = 1;
+      if (tag.fmt == FMT_FP32) upd_dim_misses++;
+      else upd_fmt_misses++;
+    end
+    if (parity_bad && !near) upd_parity_misses++;
+    else if (!near) upd_misses++;
+  endfunction
+
+  function automatic upd_s make_update(u64_t addr, int beats);
+    upd_s update;
+    update.addr = addr;
+    update.beats = beats;
+    update.data = new[beats];
+    foreach (update.data[k]) update.data[k] = random_line();
+    return update;
+  endfunction
+
+  // Drive rows beat by beat, back to back or with gaps, as the output writer takes them
+  task automatic drive_updates(upd_s updates[$]);
+    foreach (updates[i]) begin
+      for (int k = 0; k < updates[i].beats; k++) begin
+        @(negedge clk);
+        grad_hot_upd_valid = 1'b0;
+        grad_hot_upd = gwbeat_t'({$urandom, $urandom, $urandom, $urandom});
+        if ($urandom_range(3) == 0) wait_cycles($urandom_range(3, 1));
+        grad_hot_upd.first = k == 0;
+        grad_hot_upd.last = k == updates[i].beats - 1;
+        grad_hot_upd.data = updates[i].data[k];
+        if (k == 0) begin
+          grad_hot_upd.addr = ADDR_W'(updates[i].addr);
+          grad_hot_upd.beats = ROW_BEATS_W'(updates[i].beats);
+          model_update(updates[i]);
+        end
+        grad_hot_upd_valid = 1'b1;
+      end
+    end
+    @(negedge clk);
+    grad_hot_upd_valid = 1'b0;
+    wait_cycles(6);
+  endtask
+
+  task automatic test_update();
+    row_s rows[$];
+    row_s flipped[$];
+    upd_s updates[$];
+    u64_t spare;
+    int dim_max;
+    phase = "update";
+    $display("hot: write-update of FP32 rows");
+    run_job(HOT_JOB_UNPIN_ALL, pinned);
+    dim_max = (D_MAX < 256) ? D_MAX : 256;
+
+    // FP32 rows at beat addresses, the smallest and the largest first
+    for (int i = 0; i < 6; i++) begin
+      row_s row;
+      row = random_row();
+      row.addr = row.addr / 64 * 64;
+      row.fmt = 0;
+      row.dim = (i == 0) ? 16 : (i == 1) ? dim_max : 16 * $urandom_range(dim_max / 16, 1);
+      rows.push_back(row);
+    end
+
+    // A BF16 row at the address of an FP32 row, and one alone
+    begin
+      row_s row;
+      row = rows[2];
+      row.fmt = 2;
+      rows.push_back(row);
+      row = random_row();
+      row.addr = row.addr / 64 * 64;
+      row.fmt = 2;
+      row.dim = 16 * $urandom_range(dim_max / 16, 1);
+      rows.push_back(row);
+    end
+    run_job(HOT_JOB_PIN, rows);
+
+    // An FP32 row whose tag takes a flip fails parity
+    begin
+      row_s row;
+      row = random_row();
+      row.addr = row.addr / 64 * 64;
+      row.fmt = 0;
+      row.dim = 16 * $urandom_range(dim_max / 16, 1);
+      flipped.push_back(row);
+      arm_inject(HOT_INJ_TAG, $urandom_range(61), 0, 1'b0);
+      run_job(HOT_JOB_PIN, flipped);
+    end
+
+    // Hits, a second hit on one row, D and format mismatches, parity and plain misses
+    for (int i = 0; i < 6; i++) updates.push_back(make_update(rows[i].addr, rows[i].dim / 16));
+    updates.push_back(make_update(rows[4].addr, rows[4].dim / 16));
+    updates.push_back(make_update(rows[3].addr, (rows[3].dim == 16) ? 2 : rows[3].dim / 16 - 1));
+    updates.push_back(make_update(rows[7].addr, rows[7].dim / 16));
+    updates.push_back(make_update(flipped[0].addr, flipped[0].dim / 16));
+    spare = random_row().addr / 64 * 64;
+    updates.push_back(make_update(spare, 1 + $urandom_range(dim_max / 16 - 1)));
+    updates.shuffle();
+
+    // The update is no pin write, so an armed data injection stays armed
+    arm_inject(HOT_INJ_DATA, $urandom_range(71), 0, 1'b0, $urandom_range(7));
+    drive_updates(updates);
+    check(arm && seen_done == 0, "row update took the armed data injection");
+    arm = 0;
+    wait_cycles(2);
+    check_counters("after row updates");
+
+    // The entries stay pinned and serve the new data
+    read_all_rows(1);
+    read_all_rows(0);
+    foreach (flipped[i]) rows.push_back(flipped[i]);
+    queue_lookups(rows);
+    run_lookups();
+    check_counters("after lookups of updated rows");
+    check(upd_hits != 0 && upd_dim_misses != 0 && upd_fmt_misses != 0 && upd_parity_misses != 0 &&
+          upd_misses != 0, $sformatf(
+          "update cases: %0d hits, %0d D, %0d format, %0d parity, %0d plain misses",
+          upd_hits, upd_dim_misses, upd_fmt_misses, upd_parity_misses, upd_misses));
+    $display("hot: %0d rows updated, misses: %0d D, %0d format, %0d parity, %0d plain", upd_hits,
+             upd_dim_misses, upd_fmt_misses, upd_parity_misses, upd_misses);
+    run_job(HOT_JOB_UNPIN_ALL, rows);
+  endtask
+
   task automatic test_stream();
     row_s rows[$];
     int first_in;
@@ -1998,6 +2168,8 @@ module tb_hot;
     cmd_hot_count_clear = '0;
     cmd_hot_inject_arm = 1'b0;
     cmd_hot_inject = '0;
+    grad_hot_upd_valid = 1'b0;
+    grad_hot_upd = '0;
     arm = 0;
     $display("hot: sets %0d ways %0d beats %0d D_MAX %0d", HOT_SETS, HOT_WAYS, HOT_BEATS, D_MAX);
 
@@ -2012,6 +2184,7 @@ module tb_hot;
     test_side_inject();
     test_data_inject();
     test_clear();
+    test_update();
     test_stream();
     test_random();
     test_reset_mid_pin();

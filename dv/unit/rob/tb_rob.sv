@@ -79,6 +79,11 @@ module tb_rob;
   logic [HOT_BANKS-1:0][HOT_CODEWORDS-1:0] hot_rd_check;
   logic [HOT_BANKS-1:0][AXI_DATA_W-1:0] hot_rd_data_q;
   logic [HOT_BANKS-1:0] hot_rd_ue_q;
+  logic drd_valid_q;
+  logic issue_grad_rd_ready;
+  drd_t drd_q;
+  logic [P-1:0] grad_beat_valid;
+  dbeat_t grad_beat[P];
 
   fsh_issue #(
       .NUM_RD_PORTS(NUM_RD_PORTS),
@@ -89,6 +94,9 @@ module tb_rob;
       .hot_issue_row_valid    (row_valid_q),
       .issue_hot_row_ready    (issue_hot_row_ready),
       .hot_issue_row          (row_data_q),
+      .grad_issue_rd_valid    (drd_valid_q),
+      .issue_grad_rd_ready    (issue_grad_rd_ready),
+      .grad_issue_rd          (drd_q),
       .cmd_issue_creq_valid   (cmd_creq_valid_q),
       .issue_cmd_creq_ready   (issue_cmd_creq_ready),
       .cmd_issue_creq         (cmd_creq_q),
@@ -128,6 +136,8 @@ module tb_rob;
       .m_axi_rd_rlast         (rlast_q),
       .rob_ctl_resp_valid     (ctl_valid),
       .rob_ctl_resp           (ctl_resp),
+      .rob_grad_beat_valid    (grad_beat_valid),
+      .rob_grad_beat          (grad_beat),
       .idx_rob_bag_valid      (bag_valid_q),
       .rob_idx_bag_ready      (rob_idx_bag_ready),
       .idx_rob_bag            (bag_data_q),
@@ -778,6 +788,106 @@ module tb_rob;
     end
   end
 
+  // Direct reads: every beat lands with its tag and landing beat, on the
+  // port the request named, and never as a control response or a row beat
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    bit err;
+    bit last;
+  } dexp_s;
+
+  dexp_s dexp[longint];
+  bit dtag_busy[P][1 << GRAD_TAG_W];
+  int direct_left = 0;
+  int direct_sent = 0;
+  int direct_beats = 0;
+  int direct_splits = 0;
+  int direct_errs = 0;
+  int direct_near_ctl = 0;
+
+  function automatic longint dkey(int port, int tag, int beat);
+    return (longint'(port) << 20) | (longint'(tag) << 10) | longint'(beat);
+  endfunction
+
+  function automatic drd_t make_drd();
+    drd_t d;
+    longint unsigned page;
+    int start;
+    int beats;
+    int first;
+    int port;
+    int tag;
+    port  = (P > 1) ? $urandom_range(0, P - 1) : 0;
+    page  = 64'h50_0000_0000 + longint'($urandom_range(0, 1023)) * 4096;
+    beats = ($urandom_range(0, 2) == 0) ? 8 : $urandom_range(1, 16);
+    start = ($urandom_range(0, 3) == 0) ? 64 - $urandom_range(1, beats) : $urandom_range(0, 63);
+    do tag = $urandom_range(0, (1 << GRAD_TAG_W) - 1); while (dtag_busy[port][tag]);
+    dtag_busy[port][tag] = 1'b1;
+    d.port  = RD_PORT_W'(port);
+    d.addr  = ADDR_W'(page + longint'(start) * 64);
+    d.beats = ROW_BEATS_W'(beats);
+    d.tag   = GRAD_TAG_W'(tag);
+    d.beat  = ROB_BEAT_W'($urandom);
+    first   = (start + beats > 64) ? 64 - start : beats;
+    if (first < beats) direct_splits++;
+    for (int k = 0; k < beats; k++) begin
+      dexp_s e;
+      longint unsigned beat;
+      beat = page / BEAT_BYTES + longint'(start + k);
+      if ($urandom_range(0, 99) < 3) err_beat[beat] = 1'b1;
+      e.data = mem_beat(beat);
+      e.err  = err_beat.exists(beat);
+      e.last = (k == first - 1) || (k == beats - 1);
+      if (e.err) direct_errs++;
+      dexp[dkey(port, tag, int'(ROB_BEAT_W'(int'(d.beat) + k)))] = e;
+    end
+    direct_sent++;
+    return d;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drd_valid_q <= 1'b0;
+    end else begin
+      if (!drd_valid_q || issue_grad_rd_ready) begin
+        if (direct_left > 0 && $urandom_range(0, 2) != 0) begin
+          drd_valid_q <= 1'b1;
+          drd_q <= make_drd();
+          direct_left--;
+        end else begin
+          drd_valid_q <= 1'b0;
+        end
+      end
+      if (drd_valid_q && issue_grad_rd_ready && (cmd_creq_valid_q || idx_creq_valid_q != '0))
+        direct_near_ctl++;
+      for (int p = 0; p < P; p++) begin
+        if (grad_beat_valid[p]) begin
+          longint key;
+          key = dkey(p, int'(grad_beat[p].tag), int'(grad_beat[p].beat));
+          direct_beats++;
+          if (!dexp.exists(key)) begin
+            fail($sformatf("direct beat on port %0d tag %0d landing beat %0d not expected", p,
+                           grad_beat[p].tag, grad_beat[p].beat));
+          end else begin
+            if (grad_beat[p].data !== dexp[key].data)
+              fail($sformatf("direct beat data, port %0d tag %0d", p, grad_beat[p].tag));
+            if (grad_beat[p].err !== dexp[key].err || grad_beat[p].last !== dexp[key].last)
+              fail($sformatf("direct beat err %b last %b, expected %b %b, port %0d tag %0d",
+                             grad_beat[p].err, grad_beat[p].last, dexp[key].err, dexp[key].last,
+                             p, grad_beat[p].tag));
+            dexp.delete(key);
+            begin
+              bit open;
+              open = 1'b0;
+              foreach (dexp[k]) if ((k >> 10) == (key >> 10)) open = 1'b1;
+              if (!open) dtag_busy[p][grad_beat[p].tag] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // AXI read memory, one per port
   typedef struct {
     logic [AXI_ID_W-1:0] id;
@@ -1206,7 +1316,7 @@ module tb_rob;
       bit done;
       @(posedge clk);
       done = (bag_ptr == bags.size()) && (row_ptr == rows.size()) && (pool_q.size() == 0) &&
-             (ctl_issued == ctl_done);
+             (ctl_issued == ctl_done) && (direct_left == 0) && !drd_valid_q && (dexp.size() == 0);
       for (int i = 0; i < bags.size(); i++) if (!bags[i].written) done = 0;
       for (int p = 0; p < P; p++) if (mq[p].size() != 0) done = 0;
       if (done) break;
@@ -1587,6 +1697,37 @@ module tb_rob;
     if (ctl_depth_max < 3) fail("never three control bursts outstanding on one ID");
   endtask
 
+  // Direct reads beside control reads and strays on both ports, then beside rows
+  task automatic phase_direct();
+    fmt_e fmts[];
+    int sent0;
+    int near0;
+    set_defaults();
+    ctl_pct = 60;
+    stray_pct = 5;
+    sent0 = direct_sent;
+    near0 = direct_near_ctl;
+    direct_left = 300;
+    run_phase("direct", 100000);
+
+    set_defaults();
+    ctl_pct = 30;
+    fmts = new[3];
+    fmts[0] = FMT_BF16;
+    fmts[1] = FMT_INT8;
+    fmts[2] = FMT_FP32;
+    for (int s = 0; s < 8; s++)
+      add_sample(next_job % MAX_JOBS, s == 7, 3, MODE_SUM, 64, fmts, 2, 6, 0, 0);
+    next_job++;
+    direct_left = 150;
+    run_phase("direct_rows", 100000);
+    $display("rob: %0d direct reads, %0d beats, %0d split at 4 KB, %0d failing beats, %0d taken beside a control read",
+             direct_sent - sent0, direct_beats, direct_splits, direct_errs,
+             direct_near_ctl - near0);
+    if (direct_splits == 0 || direct_errs == 0 || direct_near_ctl == near0)
+      fail("direct reads never split, failed or met a control read");
+  endtask
+
   task automatic phase_throughput(string name, fmt_e fmt, int d, int f, int nrows, int samples,
                                   int write_latency);
     fmt_e fmts [];
@@ -1666,6 +1807,7 @@ module tb_rob;
       phase_starve(256);
     end
     if (want(phases, "far_ahead")) phase_far_ahead();
+    if (want(phases, "direct")) phase_direct();
     if (want(phases, "throughput") || want(phases, "throughput_short")) begin
       int lat;
       if (!$value$plusargs("write_lat=%d", lat)) lat = DEQ_STAGES + POOL_STAGES;

@@ -19,7 +19,7 @@ ROB_TB     := $(ROB_DIR)/tb_rob.sv
 ROB_VLT_FLAGS := $(ROB_DIR)/rob.vlt --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
 # Build name, parameters, then seed:phases runs
 ROB_CONFIGS := two:-GNUM_RD_PORTS=2:-GIDS_PER_PORT=64:1=all:2=mixed \
-               one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed,ctl_shared,hot
+               one:-GNUM_RD_PORTS=1:-GIDS_PER_PORT=4:3=mixed,ctl_shared,hot,direct
 
 .PHONY: test-rob
 test-rob:
