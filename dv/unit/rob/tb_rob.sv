@@ -839,7 +839,7 @@ module tb_rob;
       e.err  = err_beat.exists(beat);
       e.last = (k == first - 1) || (k == beats - 1);
       if (e.err) direct_errs++;
-      dexp[dkey(port, tag, int'(ROB_BEAT_W'(int'(d.beat) + k)))] = e;
+      dexp[dkey(port, tag, (int'(d.beat) + k) % (1 << ROB_BEAT_W))] = e;
     end
     direct_sent++;
     return d;
@@ -1708,6 +1708,12 @@ module tb_rob;
     sent0 = direct_sent;
     near0 = direct_near_ctl;
     direct_left = 300;
+    fork
+      begin
+        while (direct_left != 0) @(posedge clk);
+        ctl_pct = 0;
+      end
+    join_none
     run_phase("direct", 100000);
 
     set_defaults();
