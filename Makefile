@@ -85,9 +85,10 @@ test-full:
 
 # Tested builds: the default, the small build and the mid build between them
 BUILD_default :=
-BUILD_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16 -GHOT_SETS=128 -GHOT_BEATS=512
+BUILD_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16 -GHOT_SETS=128 -GHOT_BEATS=512 \
+                 -GGRAD_WORDS=64 -GGRAD_SETS=32 -GGRAD_WAYS=4
 BUILD_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40 \
-                 -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256
+                 -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256 -GGRAD_WORDS=32 -GGRAD_SETS=8 -GGRAD_WAYS=2
 LINT_BUILDS   := default small mid
 RTL_FILES     := $(shell cat rtl/fsh.f)
 

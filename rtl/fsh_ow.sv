@@ -159,6 +159,9 @@ module fsh_ow
   logic grad_burst_row_last;
   logic [SAMPLE_W-1:0] grad_burst_sample;
   logic [FEAT_W-1:0] grad_burst_feature;
+  logic grad_w_valid;
+  logic grad_w_last;
+  logic [AXI_DATA_W-1:0] grad_w_data;
 
   logic [JOB_W-1:0] job_id_q;
   logic job_rejected_q;
@@ -469,9 +472,6 @@ module fsh_ow
   logic flat_idle;
   logic grad_active;
   logic grad_row_idle;
-  logic grad_w_valid;
-  logic grad_w_last;
-  logic [AXI_DATA_W-1:0] grad_w_data;
 
   // Rows go straight into the W buffer, so no flatten read may be in flight
   assign flat_idle = !wcmd_valid && (w_reserved_q == w_level);

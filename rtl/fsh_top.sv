@@ -10,7 +10,10 @@ module fsh_top
     parameter int F_MAX        = DEFAULT_F_MAX,
     parameter int HOT_SETS     = DEFAULT_HOT_SETS,
     parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
-    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS,
+    parameter int GRAD_WORDS   = DEFAULT_GRAD_WORDS,
+    parameter int GRAD_SETS    = DEFAULT_GRAD_SETS,
+    parameter int GRAD_WAYS    = DEFAULT_GRAD_WAYS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -212,6 +215,36 @@ module fsh_top
   hot_inject_t                                         cmd_hot_inject;
   logic                                                hot_cmd_inject_done;
 
+  // Gradient unit
+  logic                                                cmd_grad_job_valid;
+  logic                                                grad_cmd_job_ready;
+  job_t                                                cmd_grad_job;
+  logic                                                idx_grad_bag_valid;
+  logic                                                grad_idx_bag_ready;
+  bag_t                                                idx_grad_bag;
+  logic                                                idx_grad_row_valid;
+  logic                                                grad_idx_row_ready;
+  rowreq_t                                             idx_grad_row;
+  logic                                                grad_issue_rd_valid;
+  logic                                                issue_grad_rd_ready;
+  drd_t                                                grad_issue_rd;
+  logic        [NUM_RD_PORTS-1:0]                      rob_grad_beat_valid;
+  dbeat_t                                              rob_grad_beat            [NUM_RD_PORTS];
+  logic                                                grad_ow_beat_valid;
+  logic                                                ow_grad_beat_ready;
+  gwbeat_t                                             grad_ow_beat;
+  logic                                                grad_ow_end_valid;
+  logic                                                ow_grad_end_ready;
+  gend_t                                               grad_ow_end;
+  logic                                                ow_grad_row_done;
+  logic                                                grad_hot_upd_valid;
+  gwbeat_t                                             grad_hot_upd;
+  logic        [GRAD_COUNTERS-1:0][ GRAD_COUNTER_W-1:0] grad_cmd_count;
+  logic        [GRAD_COUNTERS-1:0]                      cmd_grad_count_clear;
+  logic                                                cmd_grad_inject_arm;
+  grad_inject_t                                        cmd_grad_inject;
+  logic                                                grad_cmd_inject_done;
+
   // Reset synchronizer
   fsh_rst_sync u_rst_sync (
       .clk      (clk),
@@ -228,7 +261,10 @@ module fsh_top
       .F_MAX       (F_MAX),
       .HOT_SETS    (HOT_SETS),
       .HOT_WAYS    (HOT_WAYS),
-      .HOT_BEATS   (HOT_BEATS)
+      .HOT_BEATS   (HOT_BEATS),
+      .GRAD_WORDS  (GRAD_WORDS),
+      .GRAD_SETS   (GRAD_SETS),
+      .GRAD_WAYS   (GRAD_WAYS)
   ) u_cmd (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
@@ -294,6 +330,14 @@ module fsh_top
       .cmd_hot_inject_arm      (cmd_hot_inject_arm),
       .cmd_hot_inject          (cmd_hot_inject),
       .hot_cmd_inject_done     (hot_cmd_inject_done),
+      .cmd_grad_job_valid      (cmd_grad_job_valid),
+      .grad_cmd_job_ready      (grad_cmd_job_ready),
+      .cmd_grad_job            (cmd_grad_job),
+      .grad_cmd_count          (grad_cmd_count),
+      .cmd_grad_count_clear    (cmd_grad_count_clear),
+      .cmd_grad_inject_arm     (cmd_grad_inject_arm),
+      .cmd_grad_inject         (cmd_grad_inject),
+      .grad_cmd_inject_done    (grad_cmd_inject_done),
       .rob_cmd_stray           (rob_cmd_stray),
       .ow_cmd_stray            (ow_cmd_stray)
   );
@@ -323,7 +367,13 @@ module fsh_top
       .idx_issue_row       (idx_hot_row),
       .idx_rob_bag_valid   (idx_rob_bag_valid),
       .rob_idx_bag_ready   (rob_idx_bag_ready),
-      .idx_rob_bag         (idx_rob_bag)
+      .idx_rob_bag         (idx_rob_bag),
+      .idx_grad_bag_valid  (idx_grad_bag_valid),
+      .grad_idx_bag_ready  (grad_idx_bag_ready),
+      .idx_grad_bag        (idx_grad_bag),
+      .idx_grad_row_valid  (idx_grad_row_valid),
+      .grad_idx_row_ready  (grad_idx_row_ready),
+      .idx_grad_row        (idx_grad_row)
   );
 
   // Hot-row cache
@@ -346,6 +396,8 @@ module fsh_top
       .rob_hot_rd_check   (rob_hot_rd_check),
       .hot_rob_rd_data    (hot_rob_rd_data),
       .hot_rob_rd_ue      (hot_rob_rd_ue),
+      .grad_hot_upd_valid (grad_hot_upd_valid),
+      .grad_hot_upd       (grad_hot_upd),
       .cmd_hot_job_valid  (cmd_hot_job_valid),
       .hot_cmd_job_ready  (hot_cmd_job_ready),
       .cmd_hot_job        (cmd_hot_job),
@@ -373,6 +425,9 @@ module fsh_top
       .hot_issue_row_valid    (hot_issue_row_valid),
       .issue_hot_row_ready    (issue_hot_row_ready),
       .hot_issue_row          (hot_issue_row),
+      .grad_issue_rd_valid    (grad_issue_rd_valid),
+      .issue_grad_rd_ready    (issue_grad_rd_ready),
+      .grad_issue_rd          (grad_issue_rd),
       .cmd_issue_creq_valid   (cmd_issue_creq_valid),
       .issue_cmd_creq_ready   (issue_cmd_creq_ready),
       .cmd_issue_creq         (cmd_issue_creq),
@@ -413,6 +468,8 @@ module fsh_top
       .m_axi_rd_rlast         (m_axi_rd_rlast),
       .rob_ctl_resp_valid     (rob_ctl_resp_valid),
       .rob_ctl_resp           (rob_ctl_resp),
+      .rob_grad_beat_valid    (rob_grad_beat_valid),
+      .rob_grad_beat          (rob_grad_beat),
       .idx_rob_bag_valid      (idx_rob_bag_valid),
       .rob_idx_bag_ready      (rob_idx_bag_ready),
       .idx_rob_bag            (idx_rob_bag),
@@ -584,6 +641,13 @@ module fsh_top
       .flat_ow_rd_data     (flat_ow_rd_data),
       .ow_flat_free_valid  (ow_flat_free_valid),
       .ow_flat_free_slot   (ow_flat_free_slot),
+      .grad_ow_beat_valid  (grad_ow_beat_valid),
+      .ow_grad_beat_ready  (ow_grad_beat_ready),
+      .grad_ow_beat        (grad_ow_beat),
+      .grad_ow_end_valid   (grad_ow_end_valid),
+      .ow_grad_end_ready   (ow_grad_end_ready),
+      .grad_ow_end         (grad_ow_end),
+      .ow_grad_row_done    (ow_grad_row_done),
       .m_axi_wr_awvalid    (m_axi_wr_awvalid),
       .m_axi_wr_awready    (m_axi_wr_awready),
       .m_axi_wr_awaddr     (m_axi_wr_awaddr),
@@ -604,6 +668,46 @@ module fsh_top
       .ow_cmd_end          (ow_cmd_end),
       .cmd_ow_cycle        (cmd_ow_cycle),
       .ow_cmd_stray        (ow_cmd_stray)
+  );
+
+  // Gradient unit
+  fsh_grad #(
+      .NUM_RD_PORTS(NUM_RD_PORTS),
+      .D_MAX       (D_MAX),
+      .GRAD_WORDS  (GRAD_WORDS),
+      .GRAD_SETS   (GRAD_SETS),
+      .GRAD_WAYS   (GRAD_WAYS)
+  ) u_grad (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .cmd_grad_job_valid  (cmd_grad_job_valid),
+      .grad_cmd_job_ready  (grad_cmd_job_ready),
+      .cmd_grad_job        (cmd_grad_job),
+      .idx_grad_bag_valid  (idx_grad_bag_valid),
+      .grad_idx_bag_ready  (grad_idx_bag_ready),
+      .idx_grad_bag        (idx_grad_bag),
+      .idx_grad_row_valid  (idx_grad_row_valid),
+      .grad_idx_row_ready  (grad_idx_row_ready),
+      .idx_grad_row        (idx_grad_row),
+      .grad_issue_rd_valid (grad_issue_rd_valid),
+      .issue_grad_rd_ready (issue_grad_rd_ready),
+      .grad_issue_rd       (grad_issue_rd),
+      .rob_grad_beat_valid (rob_grad_beat_valid),
+      .rob_grad_beat       (rob_grad_beat),
+      .grad_ow_beat_valid  (grad_ow_beat_valid),
+      .ow_grad_beat_ready  (ow_grad_beat_ready),
+      .grad_ow_beat        (grad_ow_beat),
+      .grad_ow_end_valid   (grad_ow_end_valid),
+      .ow_grad_end_ready   (ow_grad_end_ready),
+      .grad_ow_end         (grad_ow_end),
+      .ow_grad_row_done    (ow_grad_row_done),
+      .grad_hot_upd_valid  (grad_hot_upd_valid),
+      .grad_hot_upd        (grad_hot_upd),
+      .grad_cmd_count      (grad_cmd_count),
+      .cmd_grad_count_clear(cmd_grad_count_clear),
+      .cmd_grad_inject_arm (cmd_grad_inject_arm),
+      .cmd_grad_inject     (cmd_grad_inject),
+      .grad_cmd_inject_done(grad_cmd_inject_done)
   );
 
 endmodule

@@ -19,9 +19,11 @@ TOP_TB         := dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv $(TOP_DIR)
                   $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16 \
-                      -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512
+                      -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512 \
+                      -GGRAD_WORDS=64 -GGRAD_SETS=32 -GGRAD_WAYS=4
 TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40 \
-                      -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256
+                      -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256 \
+                      -GGRAD_WORDS=32 -GGRAD_SETS=8 -GGRAD_WAYS=2
 
 # The latency monitor reads documented inter-unit nets of fsh_top and, while fsh_flat is RTL,
 # the write enables of its output buffer. TOP_IA_LATENCY=0 leaves it out. The gather
