@@ -155,7 +155,10 @@ buffer, which return the IDs. The index fetch stand-in requests rows of 1 to
 17 beats at any position in a page, poisoned or not. A stand-in for the
 rest of the reorder buffer frees row-table entries in allocation order, with
 their port and beats, at any time after the allocation, and at most four
-rows are between request and free. The read memory ``fml_rd_mem`` accepts
+rows are between request and free. A stand-in for the gradient unit offers
+direct reads of 1 to 16 beats at any position in a page on either port,
+limited only by the issuer's IDs, so the proof covers direct reads beside
+rows. The read memory ``fml_rd_mem`` accepts
 addresses at any time and returns one beat a cycle on each port from any
 live burst, so bursts interleave and end in any order, with any response.
 ``fml_id_chk`` tracks each row-burst ID from its address handshake to its
@@ -242,6 +245,12 @@ is accepted. The checker requires the following:
   (``a_hot_alloc_free``, ``a_hot_done_busy``),
 * every data-store write lands below ``HOT_BEATS`` and outside the frozen
   beats (``a_hot_write_free``).
+
+The harness ties the write-update port of backward jobs off, because an
+update rewrites the beats of a valid entry by design. In the simulation run
+of the checker, ``a_hot_write_free`` therefore applies to the fill engine's
+writes only, and ``fsh_hot_chk`` checks that an update writes exactly the
+beats of the hit entry.
 
 The harness also requires that the fill engine changes the tag store only
 between the start and the end of a job. The checker reads only the ports of

@@ -7,7 +7,8 @@ It looks up every row request of a gather job that sets ``flags[6]`` and
 marks the request as a hit when the row is pinned, so the issuer sends no
 burst for it and the reorder buffer reads the row from the cache's data
 store instead of its own line store. Pin and unpin jobs fill and clear the
-cache through the command processor.
+cache through the command processor. A backward job writes new values into
+the pinned copies of the rows it writes (see Write-update).
 
 The unit is made of the following modules:
 
@@ -25,8 +26,10 @@ Module                     Contents
                            unpin and fill pointer
 ``fsh_hot_fill_rows``      row reads, response beats, data-store and side
                            writes, row slots and row completion
-``fsh_hot``                lookup, tag store, data store and fill engine, the
-                           tag-store read multiplexer, the counters and the
+``fsh_hot_upd``            write-update of the rows a backward job writes
+``fsh_hot``                lookup, tag store, data store, fill engine and
+                           write-update, the tag-store read and data-store
+                           write multiplexers, the counters and the
                            injection routing
 =========================  ======================================================
 
@@ -38,7 +41,8 @@ every pin or unpin job as a barrier. The tag, side and data RAMs are
 therefore single-port RAMs (``fsh_ram_sp``) that either the fill engine or
 the gather path uses at any one time. While the fill engine's ``active``
 output is high, it owns the tag store's read port. Otherwise the lookup
-owns it.
+owns it, and during a backward job, which has no lookups, the write-update
+uses it.
 
 Sizes
 =====
@@ -180,6 +184,28 @@ The checked codewords with a single-bit and with a double-bit error of all
 banks read in cycle c are summed and given on ``rd_corrected`` and
 ``rd_uncorrected`` in cycle c + 3, once per read.
 
+Write-update
+============
+
+Every beat that the output writer accepts from the gradient unit is copied
+to ``grad_hot_upd``, with no ready. ``fsh_hot_upd`` registers the beat, and
+on the first beat of a row it reads the set of the row's address bits 47:4
+in the next cycle. A cycle later it compares the ways as a lookup of an
+FP32 row does: a valid way with good parity whose entry holds the address
+bits 47:4, format FP32 and ``dim`` equal to the row's beats minus 1. On a
+hit, beat k of the row is written into data-store beat ``beat + k`` of the
+entry, one beat a cycle through the data store's write port, which encodes
+fresh check bits. Beats past the row's count are not written, so the
+entry's neighbours keep their beats. The entry stays valid and keeps its
+beats. A miss writes nothing. A row is written into memory and the cache
+alike, because both take the beats that the output writer accepts.
+
+The fill engine is idle during a backward job, so the update has the data
+store's write port to itself, and the write multiplexer gives it priority.
+An update is not a pin write and takes no armed data injection. A beat is
+in the bank four cycles after the output writer takes it, and the job's
+completion follows its B responses, which come later.
+
 Fill engine
 ===========
 
@@ -253,7 +279,7 @@ next item can be written.
 Counters
 ========
 
-``hot_cmd_count`` holds the counters in ``hot_cnt_e`` order. The five
+``hot_cmd_count`` holds the counters in ``hot_cnt_e`` order. The six
 clearable counters saturate at 0xFFFFFFFF, and a clear bit of
 ``cmd_hot_count_clear`` sets its counter to zero and wins over an increment
 in the same cycle. The clear bits of ``HOT_CNT_ENTRIES`` and
@@ -273,6 +299,7 @@ Counter                    Increment
                            with a double-bit error
 ``HOT_CNT_PARITY``         every lookup that found a valid way with a parity
                            error, once per lookup
+``HOT_CNT_UPDATED``        every row of a backward job written into its entry
 =========================  ====================================================
 
 The lookup counts reach their counters five cycles after the request is
@@ -295,6 +322,8 @@ Port                            Dir    Type or width                 Description
 ``rob_hot_rd_check``            in     4 x 8                         codewords holding the row's elements
 ``hot_rob_rd_data``             out    4 x 512                       corrected beat, held
 ``hot_rob_rd_ue``               out    4                             checked double-bit error, held
+``grad_hot_upd_valid``          in     1                             row beat taken by the output writer
+``grad_hot_upd``                in     ``gwbeat_t``                  address and beats with ``first``
 ``cmd_hot_job_valid``           in     1                             pin or unpin job
 ``hot_cmd_job_ready``           out    1
 ``cmd_hot_job``                 in     ``hotjob_t``
@@ -305,8 +334,8 @@ Port                            Dir    Type or width                 Description
 ``hot_cmd_creq``                out    ``creq_t``
 ``rob_ctl_resp_valid``          in     1                             shared control response bus
 ``rob_ctl_resp``                in     ``cresp_t``
-``hot_cmd_count``               out    7 x 32                        counters in ``hot_cnt_e`` order
-``cmd_hot_count_clear``         in     7                             clear pulses
+``hot_cmd_count``               out    8 x 32                        counters in ``hot_cnt_e`` order
+``cmd_hot_count_clear``         in     8                             clear pulses
 ``cmd_hot_inject_arm``          in     1                             ``HOT_INJECT.ARM``
 ``cmd_hot_inject``              in     ``hot_inject_t``              bits, target and codeword
 ``hot_cmd_inject_done``         out    1                             pulse, clears ``ARM``
@@ -359,7 +388,24 @@ The bound checker ``fsh_hot_chk`` asserts the following:
   ``rd_ue`` equal the beat last written there, and the read data and
   ``rd_ue`` hold until the bank's next read,
 * the clearable counters only grow or clear, and ``hot_cmd_inject_done``
-  comes only with ``ARM`` set and a target other than 3.
+  comes only with ``ARM`` set and a target other than 3,
+* a row update comes only while the fill engine is idle, never reads the
+  tag store beside a lookup and never writes beside a fill write or a data
+  read, and three cycles after each row beat it writes exactly the beat
+  that the checker's own copy of the tags gives for it (the hit entry's
+  first beat plus the beat's place in the row), or nothing on a miss.
+
+The write-update test of ``make test-hot`` pins FP32 rows of D = 16, the
+largest D of the build and random D, a BF16 row at the address of one of
+them, a BF16 row alone and an FP32 row whose tag takes a single flip. It
+then sends rows that hit, one twice, one with a D that differs, one at the
+BF16 row's address, one at the flipped row's and one that is not pinned,
+beat by beat with random gaps and with a data injection armed. The model
+writes the hit rows into its copy of the data store, and the test reads
+back every pinned beat with all codewords checked and with element masks,
+looks every row up, and checks every counter, ``HOT_UPDATED`` included,
+and that the injection stayed armed. It fails unless a hit, a D mismatch,
+a format mismatch, a parity miss and a plain miss were each seen.
 
 The fill engine's checkers are bound to ``fsh_hot_fill``, its list reader and
 its row tracker:

@@ -7,7 +7,8 @@ has finished to memory over the AXI4 write master, and it completes every
 job, in ring order, once the write responses of all earlier bursts have
 come back. It receives every job token from the command processor, rejected
 jobs included, and keeps the job's output address and row size, so no other
-unit is asked for them.
+unit is asked for them. In a backward job it writes the destination rows
+that the gradient unit hands it instead (see Backward jobs).
 
 Ports
 =====
@@ -30,6 +31,13 @@ Port                       Dir    Width             Description
 ``flat_ow_rd_data``        in     512
 ``ow_flat_free_valid``     out    1                 pulse, the slot has been read out
 ``ow_flat_free_slot``      out    1
+``grad_ow_beat_valid``     in     1                 row beat of a backward job
+``ow_grad_beat_ready``     out    1                 from state, no input in its path
+``grad_ow_beat``           in     ``gwbeat_t``      address, beats, sample and feature with ``first``
+``grad_ow_end_valid``      in     1                 backward job status, after the last row
+``ow_grad_end_ready``      out    1                 from state, no input in its path
+``grad_ow_end``            in     ``gend_t``
+``ow_grad_row_done``       out    1                 pulse, every B response of a row is in
 ``m_axi_wr_*``             both   -                 write master of the interface specification
 ``ow_cmd_end_valid``       out    1                 job end, no ready
 ``ow_cmd_end``             out    ``jend_t``
@@ -125,6 +133,34 @@ Field               Value
                     cycle its end left the queue.
 ==================  ==========================================================
 
+Backward jobs
+=============
+
+A job token with ``backward`` set, and not rejected, takes its rows from
+the gradient unit. The first beat of a row carries its address (64-byte
+aligned), its beat count (1 to 16), and the sample and feature that a
+write error reports. The row is cut into bursts of at most 16 beats that do
+not cross a 4 KB page, so a row gives one burst, or two when it crosses a
+page. A burst enters the address queue and the response queue with the
+beat that starts it, and every beat goes straight into the W buffer, so the
+next row follows the previous one without a gap while ``WREADY`` is high.
+The rows are taken only when no flatten read is queued or in flight, which
+keeps the W buffer in order. ``fsh_ow_grad`` holds the row and burst
+position.
+
+The response record of a row's last burst is marked. When its B response
+arrives, ``ow_grad_row_done`` pulses in the next cycle, whatever the
+response. The pulses therefore come in row order, one per row, after every
+response of the row. The gradient unit uses them to hold back a read of a
+row whose write is still waiting.
+
+The job status ``grad_ow_end`` is taken when no row is partly taken, and it
+must not be offered beside a row beat. Its fields replace the job slot's
+status, and the end then waits for the responses of every burst as for a
+gather. A failed response sets ``WR_ERR``. It is the first error only when
+``grad_ow_end`` reports none, and then it gives the sample and feature of
+the first row whose response failed.
+
 Verification
 ============
 
@@ -147,7 +183,20 @@ with the right data and nothing else is written, that no burst runs into
 another row, that each row is written in the fewest legal bursts, that
 every job end comes in order after all beats and responses of the job, its
 status and its exact end stamp, and for a rejected job that the stamp lies
-between the responses of earlier jobs and the end. The write-port checker
+between the responses of earlier jobs and the end.
+
+Every fourth job is a backward job of 1 to 80 rows of 1 to 16 beats (8 in a
+third of them), some just before a page end, with a random status that
+holds errors half the time. The gradient unit model offers the job's rows
+as soon as the job token is taken, beat by beat with random gaps while W
+stalls and back to back otherwise, and then the status. The testbench
+checks the rows' data, bursts and end as above, that each row is answered
+in the cycle after the response of its last burst and in row order, and
+the merged status with ``WR_ERR`` at the failing row's sample and feature.
+The run fails unless a backward row is split at a page, a row is answered
+after a response held 200 cycles, ``WR_ERR`` is the first error of a
+backward job, and a run of at least 128 back-to-back W beats lies within
+backward jobs. The write-port checker
 of the top level runs on the port, fed the real responses only. The run
 fails unless it has seen 32 bursts waiting, a page split, W ahead of AW, a
 stray, a write error, ``WR_ERR`` as the first error, a rejected job held
@@ -161,7 +210,11 @@ Checker             Assertions
                     waiting with a record each, W buffer places equal to
                     buffered and in-flight beats, room for every response, no
                     read after a BF16 read, read response latency, job ends
-                    in job order, stray flag
+                    in job order, stray flag, row beats and status held
+                    until taken, a row's first beat only between rows,
+                    status never beside a beat, row bursts within 16
+                    beats and a page, one W buffer source at a time, no
+                    row answered before it was taken
 ``fsh_axi_wr_chk``  write-port rules of the interface specification,
                     instantiated by the testbench
 ==================  ==========================================================

@@ -168,6 +168,46 @@ chunk. A double error in a bag with more than one chunk therefore reaches
 the scratchpad on the chunk that holds the piece only, and the scratchpad
 counts the bag once as poisoned whichever of its chunks carried it.
 
+Direct reads
+============
+
+During a backward job the gradient unit reads its ``dY`` vectors and
+destination rows through the issuer's row path as direct reads (``drd_t``
+on ``grad_issue_rd``). A direct read names its port, its landing tag and
+the landing beat of its first beat. The issuer takes one or two row-burst
+ID credits on that port (two when the read crosses a 4 KB page) and no
+row-table entry and no data-store beats, because the gradient unit has
+reserved its own landing space. The read is then queued in the port's row
+queue like a row and leaves as one or two bursts with ``ARID`` bit 6 clear.
+The second burst of a split read lands at the request's landing beat plus
+the beats of the first. The ID-table write carries ``direct`` set, the tag
+in ``entry`` and the landing beat in ``beat``, and the ID is freed on RLAST
+as for a row.
+
+A direct read and a row that fit the same port meet in the port's queue
+input. The direct read goes first, and when a row was kept waiting the next
+meeting goes to the row, so neither can starve the other. A row may still
+take the other port in the same cycle. Control reads share port 0 with both
+kinds as they share it with rows.
+
+In the read-data port a direct ID is marked in the ID table. Its beats skip
+the line store, the scale-and-bias RAM and the row-completion flops, and
+leave on ``rob_grad_beat[p]`` two cycles after the R handshake, the same
+latency as a control response. ``RREADY`` stays high.
+
+===========================  ====  =========  ================================================
+Port                         Dir   Type       Meaning
+===========================  ====  =========  ================================================
+``grad_issue_rd_valid``      in    1          direct read offered, held until taken
+``issue_grad_rd_ready``      out   1          from the skid buffer of the issuer
+``grad_issue_rd``            in    drd_t      port, address (64-byte aligned), beats 1 to
+                                              16, landing tag and beat
+``rob_grad_beat_valid[p]``   out   1          a direct beat on port p, no ready
+``rob_grad_beat[p]``         out   dbeat_t    tag, landing beat (the burst's beat plus the
+                                              beats before it), ``RRESP[1]`` as ``err``,
+                                              RLAST as ``last``, data
+===========================  ====  =========  ================================================
+
 Window admission
 ================
 
@@ -345,7 +385,7 @@ Unit test
 
 ``make test-rob`` builds the issuer and reorder buffer with two ports and 64
 IDs (all phases with seed 1, the mixed phase with seed 2) and with one port
-and four IDs (mixed, ctl_shared and hot phases, seed 3). The testbench checks
+and four IDs (mixed, ctl_shared, hot and direct phases, seed 3). The testbench checks
 every piece against a model written from the specification. Its pooling
 model writes a bag's vector 20 enabled cycles after the bag's last piece
 (``+write_lat``), and its scratchpad grants the slot of sample s + 2 a fixed
@@ -383,6 +423,9 @@ admission         mean and weighted-sum jobs, held ``spad_rob_written``,
 starve            first table row of samples 0 and 1 returned 3,000 cycles
                   late, two features, D = 16 and D = 256
 far_ahead         a 600-row bag with tokens ahead of allocation
+direct            300 direct reads of 1 to 16 beats on both ports beside
+                  control reads and strays, then 150 beside rows of three
+                  formats, with reads across 4 KB and 3% failing beats
 ================  ==========================================================
 
 The testbench models the cache's read port as an array of pinned beats
@@ -405,6 +448,15 @@ an FP8 row crosses a page, and each run prints how many FP8 rows cross a
 page and how many FP8 pieces it checked. The issuer's checker
 ``fsh_issue_chk`` is bound in both builds, so its row burst assertions run
 on every row.
+
+A direct beat must arrive on the port its read named with the read's tag,
+the landing beat, data, error flag and RLAST that the testbench computes
+from the request, exactly once. The direct phase fails unless a read is
+split at 4 KB, a beat fails and a read is taken while a control read waits.
+``fsh_issue_chk`` checks that the bursts of every direct read appear in
+request order on the named port with the split, lengths and landing beats
+of the request, and ``fsh_rob_chk`` that a direct ID's beats go to the
+gradient unit two cycles after the handshake and never into a line store.
 
 The checkers assert that a hit takes no port queue, no ID and no burst, is
 allocated without bursts, port or poison, and gets no read beat, that its
