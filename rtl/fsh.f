@@ -3,6 +3,7 @@ rtl/fsh_secded_pkg.sv
 rtl/fsh_idx_pkg.sv
 rtl/fsh_idx_recip_pkg.sv
 rtl/fsh_hot_fill_pkg.sv
+rtl/fsh_grad_flush_pkg.sv
 rtl/fsh_secded_enc.sv
 rtl/fsh_secded_dec.sv
 rtl/fsh_fifo.sv
@@ -57,4 +58,9 @@ rtl/fsh_hot_fill_entry.sv
 rtl/fsh_hot_fill_rows.sv
 rtl/fsh_hot_fill.sv
 rtl/fsh_hot.sv
+rtl/fsh_grad_wtab.sv
+rtl/fsh_grad_land.sv
+rtl/fsh_grad_sum.sv
+rtl/fsh_grad_flush.sv
+rtl/fsh_grad.sv
 rtl/fsh_top.sv

@@ -17,18 +17,18 @@ module fsh_grad_flush
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Closed groups and free halves
-    input  logic                   close_valid,
-    input  logic                   close_half,
-    input  logic [  GRAD_WORD_W:0] close_entries,
-    input  logic                   close_last,
-    output logic [            1:0] half_free,
+    input  logic                 close_valid,
+    input  logic                 close_half,
+    input  logic [GRAD_WORD_W:0] close_entries,
+    input  logic                 close_last,
+    output logic [          1:0] half_free,
 
     // Entry list
-    output logic                   list_rd_en,
-    output logic                   list_rd_half,
-    output logic [GRAD_WORD_W-1:0] list_rd_index,
-    input  grad_entry_t            list_rd_entry,
-    input  logic                   list_rd_poison,
+    output logic                          list_rd_en,
+    output logic                          list_rd_half,
+    output logic        [GRAD_WORD_W-1:0] list_rd_index,
+    input  grad_entry_t                   list_rd_entry,
+    input  logic                          list_rd_poison,
 
     // Accumulator words
     output logic                      acc_rd_en,
@@ -64,6 +64,7 @@ module fsh_grad_flush
     output logic job_done
 );
 
+  localparam int WALK_DEPTH = 4;
   localparam int WALK_LEVEL_W = $clog2(WALK_DEPTH + 1);
   localparam int LIST_LAT = GRAD_LIST_RD_LAT;
   localparam int CREDIT_W = $clog2(WALK_DEPTH + LIST_LAT + 1);
@@ -76,15 +77,15 @@ module fsh_grad_flush
 
   // Slot of a read, written at issue and read at the row's sum
   typedef struct packed {
-    logic [GRAD_TAG_ADDR_W-1:0] addr;
-    logic [SAMPLE_W-1:0]        sample;
-    logic [FEAT_W-1:0]          feature;
-    logic [GRAD_WORD_W-1:0]     word;
-    logic                       half;
-    logic                       group_last;
-    logic                       poison;
-    logic [RD_PORT_W-1:0]       port;
-    logic [LAND_W-1:0]          land;
+    logic [GRAD_TAG_ADDR_W-1:0]  addr;
+    logic [SAMPLE_W-1:0] sample;
+    logic [FEAT_W-1:0]           feature;
+    logic [GRAD_WORD_W-1:0]      word;
+    logic                        half;
+    logic                        group_last;
+    logic                        poison;
+    logic [RD_PORT_W-1:0]        port;
+    logic [LAND_W-1:0]           land;
   } info_t;
 
   logic [ROW_BEATS_W-1:0] job_beats;
@@ -362,9 +363,9 @@ module fsh_grad_flush
 
   info_t info_wr;
   info_t info_rd;
-  logic info_stale_q;
-  logic sum_valid;
-  logic sum_ready;
+  logic  info_stale_q;
+  logic  sum_valid;
+  logic  sum_ready;
   srow_t sum_row;
 
   always_comb begin
@@ -402,7 +403,7 @@ module fsh_grad_flush
     end
   end
 
-  assign sum_valid = (hand_ptr_q != alloc_ptr) && query_complete && !info_stale_q;
+  assign sum_valid  = (hand_ptr_q != alloc_ptr) && query_complete && !info_stale_q;
   assign hand_ptr_d = hand_ptr_q + ((sum_valid && sum_ready) ? (SLOT_W + 1)'(1) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -500,10 +501,10 @@ module fsh_grad_flush
   gend_t rows_q;
   gend_t end_d;
   gend_t end_q;
-  logic end_valid_q;
-  logic end_now;
-  logic report_first;
-  logic rows_first;
+  logic  end_valid_q;
+  logic  end_now;
+  logic  report_first;
+  logic  rows_first;
 
   assign report_first = (rows_q.first_err == ERR_NONE) ||
       ({report_sample, report_feature, report_err} <

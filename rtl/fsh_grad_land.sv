@@ -67,14 +67,14 @@ module fsh_grad_land
     port_pick = port_next_q;
     port_pick_any = 1'b0;
     for (int i = NUM_RD_PORTS - 1; i >= 0; i--) begin
-      if (port_fits[(int'(port_next_q) + i) % NUM_RD_PORTS]) begin
+      if (port_fits[(int'(port_next_q)+i)%NUM_RD_PORTS]) begin
         port_pick = RD_PORT_W'((int'(port_next_q) + i) % NUM_RD_PORTS);
         port_pick_any = 1'b1;
       end
     end
   end
 
-  assign rsv_ok = port_pick_any;
+  assign rsv_ok   = port_pick_any;
   assign rsv_port = port_pick;
   assign rsv_beat = port_head_q[port_pick];
 

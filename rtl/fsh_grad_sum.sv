@@ -53,6 +53,13 @@ module fsh_grad_sum
     output logic idle
 );
 
+  // Ring of finished beats, rows from their start to their hand-over, and
+  // beats read ahead for the output writer
+  localparam int RESULT_BEATS = 64;
+  localparam int RESULT_W = $clog2(RESULT_BEATS);
+  localparam int ROW_QUEUE = 16;
+  localparam int OUT_DEPTH = 4;
+
   localparam int ACC_STAGE = GRAD_ACC_RD_LAT;
   localparam int ADD_STAGE = ACC_STAGE + 1;
   localparam int SUM_STAGE = ADD_STAGE + FP_ADD_STAGES;
@@ -79,13 +86,13 @@ module fsh_grad_sum
 
   // Row waiting for hand-over
   typedef struct packed {
-    logic [GRAD_TAG_ADDR_W-1:0] addr;
-    logic [SAMPLE_W-1:0]        sample;
-    logic [FEAT_W-1:0]          feature;
-    logic                       poison;
-    logic                       rd_err;
-    logic [SLOT_W-1:0]          slot;
-    logic [RESULT_W-1:0]        ring;
+    logic [GRAD_TAG_ADDR_W-1:0]  addr;
+    logic [SAMPLE_W-1:0] sample;
+    logic [FEAT_W-1:0]           feature;
+    logic                        poison;
+    logic                        rd_err;
+    logic [SLOT_W-1:0]           slot;
+    logic [RESULT_W-1:0]         ring;
   } hrow_t;
 
   // Beat sequencer
@@ -105,10 +112,10 @@ module fsh_grad_sum
   logic queue_push_ready;
   sbeat_t seq_beat;
 
-  assign seq_last  = seq_beat_q == job_beats - ROW_BEATS_W'(1);
+  assign seq_last = seq_beat_q == job_beats - ROW_BEATS_W'(1);
   assign row_ready = (!seq_valid_q || seq_last) && (ring_free_q >= FREE_W'(job_beats)) &&
       queue_push_ready;
-  assign row_take  = row_valid && row_ready;
+  assign row_take = row_valid && row_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -35,6 +35,8 @@ module fsh_grad_wtab
     output logic empty
 );
 
+  // The output writer holds at most WR_OUTSTANDING bursts and its queue
+  localparam int WRITES_MAX = 64;
   localparam int WRITE_LEVEL_W = $clog2(WRITES_MAX + 1);
 
   logic [ROW_SLOTS-1:0][GRAD_TAG_ADDR_W-1:0] slot_addr_q;
@@ -56,7 +58,7 @@ module fsh_grad_wtab
   /* verilator lint_on UNUSEDSIGNAL */
   logic done_slot_en;
 
-  assign alloc_slot = alloc_ptr_q[SLOT_W-1:0];
+  assign alloc_slot   = alloc_ptr_q[SLOT_W-1:0];
   assign release_slot = release_ptr_q[SLOT_W-1:0];
 
   fsh_fifo #(
