@@ -3,31 +3,31 @@
 module fsh_grad_flush_chk
   import fsh_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   job_start,
-    input logic                   close_valid,
-    input logic                   close_half,
-    input logic [  GRAD_WORD_W:0] close_entries,
-    input logic                   close_push_ready,
-    input logic                   walk_push,
-    input logic                   walk_push_ready,
-    input logic [            1:0] half_free,
-    input logic                   list_rd_en,
-    input logic                   list_rd_half,
-    input logic                   acc_rd_en,
-    input logic                   acc_rd_half,
-    input logic                   row_rd_valid,
-    input logic                   row_rd_ready,
-    input drd_t                   row_rd,
-    input logic                   grad_ow_beat_valid,
-    input logic                   ow_grad_beat_ready,
-    input gwbeat_t                grad_ow_beat,
-    input logic                   grad_ow_end_valid,
-    input logic                   ow_grad_end_ready,
-    input gend_t                  grad_ow_end,
-    input logic                   write_en,
-    input logic                   retire_en
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    job_start,
+    input logic                    close_valid,
+    input logic                    close_half,
+    input logic    [GRAD_WORD_W:0] close_entries,
+    input logic                    close_push_ready,
+    input logic                    walk_push,
+    input logic                    walk_push_ready,
+    input logic    [          1:0] half_free,
+    input logic                    list_rd_en,
+    input logic                    list_rd_half,
+    input logic                    acc_rd_en,
+    input logic                    acc_rd_half,
+    input logic                    row_rd_valid,
+    input logic                    row_rd_ready,
+    input drd_t                    row_rd,
+    input logic                    grad_ow_beat_valid,
+    input logic                    ow_grad_beat_ready,
+    input gwbeat_t                 grad_ow_beat,
+    input logic                    grad_ow_end_valid,
+    input logic                    ow_grad_end_ready,
+    input gend_t                   grad_ow_end,
+    input logic                    write_en,
+    input logic                    retire_en
 );
 
   default clocking cb @(posedge clk);
@@ -41,20 +41,26 @@ module fsh_grad_flush_chk
   else $error("fsh_grad_flush_chk: row read changed while stalled");
 
   a_beat_hold :
-  assert property (grad_ow_beat_valid && !ow_grad_beat_ready |=>
-      grad_ow_beat_valid && $stable(grad_ow_beat))
+  assert property (grad_ow_beat_valid && !ow_grad_beat_ready |=> grad_ow_beat_valid && $stable(
+      grad_ow_beat
+  ))
   else $error("fsh_grad_flush_chk: row beat changed while stalled");
 
   a_end_hold :
-  assert property (grad_ow_end_valid && !ow_grad_end_ready |=>
-      grad_ow_end_valid && $stable(grad_ow_end))
+  assert property (grad_ow_end_valid && !ow_grad_end_ready |=> grad_ow_end_valid && $stable(
+      grad_ow_end
+  ))
   else $error("fsh_grad_flush_chk: job status changed while stalled");
 
   a_row_rd_tag :
   assert property (row_rd_valid |-> row_rd.tag[GRAD_TAG_ROW] && (row_rd.beats != '0) &&
       (row_rd.addr[BEAT_OFFSET_W-1:0] == '0))
-  else $error("fsh_grad_flush_chk: row read %h of %0d beats without the row tag", row_rd.addr,
-              row_rd.beats);
+  else
+    $error(
+        "fsh_grad_flush_chk: row read %h of %0d beats without the row tag",
+        row_rd.addr,
+        row_rd.beats
+    );
 
   // Queues never refuse
   a_close_room :
@@ -73,8 +79,7 @@ module fsh_grad_flush_chk
     else $error("fsh_grad_flush_chk: half %0d read after it was freed", h);
 
     a_close_free :
-    assert property (close_valid && (close_half == 1'(h)) && (close_entries != '0) |->
-        half_free[h])
+    assert property (close_valid && (close_half == 1'(h)) && (close_entries != '0) |-> half_free[h])
     else $error("fsh_grad_flush_chk: half %0d closed while its last group is flushing", h);
   end : g_half
 

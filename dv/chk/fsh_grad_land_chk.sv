@@ -6,16 +6,16 @@ module fsh_grad_land_chk
 #(
     parameter int NUM_RD_PORTS = 2
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      rsv_en,
-    input logic                                      rsv_ok,
-    input logic [NUM_RD_PORTS-1:0][      LAND_W:0]   port_free_q,
-    input logic [NUM_RD_PORTS-1:0]                   arrival_valid_q,
-    input logic [NUM_RD_PORTS-1:0][      SLOT_W:0]   arrival_q,
-    input logic [   ROW_SLOTS-1:0][ROW_BEATS_W-1:0]  slot_left_q,
-    input logic                                      rd_en,
-    input logic [   RD_PORT_W-1:0]                   rd_port
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     rsv_en,
+    input logic                                     rsv_ok,
+    input logic [NUM_RD_PORTS-1:0][       LAND_W:0] port_free_q,
+    input logic [NUM_RD_PORTS-1:0]                  arrival_valid_q,
+    input logic [NUM_RD_PORTS-1:0][       SLOT_W:0] arrival_q,
+    input logic [   ROW_SLOTS-1:0][ROW_BEATS_W-1:0] slot_left_q,
+    input logic                                     rd_en,
+    input logic [   RD_PORT_W-1:0]                  rd_port
 );
 
   default clocking cb @(posedge clk);

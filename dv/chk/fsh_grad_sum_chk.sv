@@ -5,17 +5,17 @@ module fsh_grad_sum_chk
 #(
     parameter int RESULT_BEATS = 64
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
+    input logic                              clk,
+    input logic                              rst_n,
     input logic [$clog2(RESULT_BEATS+1)-1:0] ring_free_q,
-    input logic                               out_push,
-    input logic                               out_push_ready,
-    input logic                               verdict_push,
-    input logic                               verdict_push_ready,
-    input logic                               queue_valid,
-    input logic                               verdict_valid,
-    input logic                               acc_rd_en,
-    input logic                               seq_valid_q
+    input logic                              out_push,
+    input logic                              out_push_ready,
+    input logic                              verdict_push,
+    input logic                              verdict_push_ready,
+    input logic                              queue_valid,
+    input logic                              verdict_valid,
+    input logic                              acc_rd_en,
+    input logic                              seq_valid_q
 );
 
   default clocking cb @(posedge clk);

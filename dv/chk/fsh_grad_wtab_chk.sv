@@ -4,21 +4,21 @@ module fsh_grad_wtab_chk
   import fsh_pkg::*;
   import fsh_grad_flush_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        alloc_en,
-    input logic                                        alloc_full,
-    input logic [                 GRAD_TAG_ADDR_W-1:0] alloc_addr,
-    input logic [                          SLOT_W-1:0] alloc_slot,
-    input logic [       ROW_SLOTS-1:0]                 slot_live_q,
-    input logic [       ROW_SLOTS-1:0][GRAD_TAG_ADDR_W-1:0] slot_addr_q,
-    input logic                                        retire_en,
-    input logic [                          SLOT_W-1:0] retire_slot,
-    input logic                                        write_en,
-    input logic [                          SLOT_W-1:0] write_slot,
-    input logic                                        write_ready,
-    input logic                                        ow_grad_row_done,
-    input logic                                        pending_valid
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            alloc_en,
+    input logic                                            alloc_full,
+    input logic [GRAD_TAG_ADDR_W-1:0]                      alloc_addr,
+    input logic [         SLOT_W-1:0]                      alloc_slot,
+    input logic [      ROW_SLOTS-1:0]                      slot_live_q,
+    input logic [      ROW_SLOTS-1:0][GRAD_TAG_ADDR_W-1:0] slot_addr_q,
+    input logic                                            retire_en,
+    input logic [         SLOT_W-1:0]                      retire_slot,
+    input logic                                            write_en,
+    input logic [         SLOT_W-1:0]                      write_slot,
+    input logic                                            write_ready,
+    input logic                                            ow_grad_row_done,
+    input logic                                            pending_valid
 );
 
   default clocking cb @(posedge clk);

@@ -120,6 +120,7 @@ module tb_grad_flush;
     bit    bag_err;
     bit    gap_check;
     bit    hold_expected;
+    bit    boundary;
   } scen_t;
 
   scen_t scens[$];
@@ -127,22 +128,25 @@ module tb_grad_flush;
   task automatic make_scens();
     scen_t s;
     // Rows repeat in consecutive groups, reads return at once, B responses late
-    s = '{"order", 7, 8, 20, 26, 1, 8, 100, 100, 200, 600, 20, 0, 0, 0, 0, 0, 0, 1};
+    s = '{"order", 7, 8, 20, 26, 1, 8, 100, 100, 200, 600, 20, 0, 0, 0, 0, 0, 0, 1, 0};
     scens.push_back(s);
     // Distinct rows, long read latency, a writer that never stalls
-    s = '{"gap", 7, 6, 32, 0, 90, 130, 100, 100, 300, 300, 0, 0, 0, 0, 0, 0, 1, 0};
+    s = '{"gap", 7, 6, 32, 0, 90, 130, 100, 100, 300, 300, 0, 0, 0, 0, 0, 0, 1, 0, 0};
     scens.push_back(s);
     // Row errors with rows across 4 KB pages and stalls on both sides
-    s = '{"errors", 4, 5, 18, 40, 5, 150, 70, 70, 50, 300, 40, 10, 10, 10, 0, 1, 0, 0};
+    s = '{"errors", 4, 5, 18, 40, 5, 150, 70, 70, 50, 300, 40, 10, 10, 10, 0, 1, 0, 0, 0};
     scens.push_back(s);
     // One-beat rows
-    s = '{"narrow", 0, 3, 60, 100, 10, 200, 80, 80, 20, 200, 60, 0, 0, 0, 0, 0, 0, 0};
+    s = '{"narrow", 0, 3, 60, 100, 10, 200, 80, 80, 20, 200, 60, 0, 0, 0, 0, 0, 0, 0, 0};
     scens.push_back(s);
     // Full-size rows with NaN, infinities and subnormals
-    s = '{"wide", 15, 4, 14, 20, 1, 60, 90, 90, 100, 400, 30, 5, 5, 5, 1, 0, 0, 1};
+    s = '{"wide", 15, 4, 14, 20, 1, 60, 90, 90, 100, 400, 30, 5, 5, 5, 1, 0, 0, 1, 0};
+    scens.push_back(s);
+    // Each group opens with the row that ended the group before it
+    s = '{"boundary", 3, 12, 6, 12, 1, 4, 100, 100, 100, 300, 0, 0, 0, 0, 0, 0, 0, 1, 1};
     scens.push_back(s);
     // No contribution at all
-    s = '{"empty", 3, 1, 0, 0, 1, 1, 100, 100, 1, 1, 0, 0, 0, 0, 0, 1, 0, 0};
+    s = '{"empty", 3, 1, 0, 0, 1, 1, 100, 100, 1, 1, 0, 0, 0, 0, 0, 1, 0, 0, 0};
     scens.push_back(s);
   endtask
 
@@ -260,7 +264,17 @@ module tb_grad_flush;
       group_size.push_back(sc.entries);
       if (sc.pool > 0) begin
         rows_pool.shuffle();
-        for (int e = 0; e < sc.entries; e++) picked.push_back(rows_pool[e]);
+        if (sc.boundary && g > 0) begin
+          longint carried;
+          carried = entries[entries.size()-1].row;
+          picked.push_back(carried);
+          foreach (rows_pool[r]) begin
+            if (rows_pool[r] != carried && picked.size() < sc.entries)
+              picked.push_back(rows_pool[r]);
+          end
+        end else begin
+          for (int e = 0; e < sc.entries; e++) picked.push_back(rows_pool[e]);
+        end
       end else begin
         for (int e = 0; e < sc.entries; e++) begin
           picked.push_back(next_row);
@@ -282,7 +296,8 @@ module tb_grad_flush;
       end
       for (int w = 0; w < fill; w++) begin
         logic [GRAD_WORD_BITS-1:0] value;
-        for (int b = 0; b < WORD_BEATS; b++) value[b*AXI_DATA_W+:AXI_DATA_W] = rand_beat(sc.specials);
+        for (int b = 0; b < WORD_BEATS; b++)
+        value[b*AXI_DATA_W+:AXI_DATA_W] = rand_beat(sc.specials);
         acc_word[g*GRAD_WORDS_MAX+w] = value;
         acc_ue_flag[g*GRAD_WORDS_MAX+w] = $urandom_range(99) < sc.ue_pct;
       end
@@ -351,10 +366,8 @@ module tb_grad_flush;
           logic [GRAD_WORD_BITS-1:0] word;
           word = acc_word[g*GRAD_WORDS_MAX+entries[e].word+b/WORD_BEATS];
           for (int lane = 0; lane < BEAT_LANES; lane++) begin
-            r.data[b][lane*32+:32] = fp32_add(
-                exp_mem[(addr>>6)+b][lane*32+:32],
-                word[((b%WORD_BEATS)*BEAT_LANES+lane)*32+:32]
-            );
+            r.data[b][lane*32+:32] = fp32_add(exp_mem[(addr>>6)+b][lane*32+:32],
+                                              word[((b%WORD_BEATS)*BEAT_LANES+lane)*32+:32]);
           end
           exp_mem[(addr>>6)+b] = r.data[b];
         end
@@ -419,7 +432,7 @@ module tb_grad_flush;
       list_rd_entry.feature = FEAT_W'(t.feature);
       list_rd_poison = t.poison;
     end else begin
-      list_rd_entry = grad_entry_t'({$urandom, $urandom, $urandom});
+      list_rd_entry  = grad_entry_t'({$urandom, $urandom, $urandom});
       list_rd_poison = 1'($urandom);
     end
     list_pending = 1'b0;
@@ -428,40 +441,41 @@ module tb_grad_flush;
       acc_rd_ue = acc_ue_flag[key];
       acc_rd_data = acc_ue_flag[key] ? GRAD_WORD_BITS'({64{$urandom}}) : acc_word[key];
     end else begin
-      acc_rd_ue = 1'($urandom);
+      acc_rd_ue   = 1'($urandom);
       acc_rd_data = GRAD_WORD_BITS'({64{$urandom}});
     end
     for (int s = GRAD_ACC_RD_LAT - 1; s > 0; s--) begin
       acc_pipe_valid[s] = acc_pipe_valid[s-1];
-      acc_pipe_key[s] = acc_pipe_key[s-1];
+      acc_pipe_key[s]   = acc_pipe_key[s-1];
     end
     acc_pipe_valid[0] = 1'b0;
 
     // Take this cycle's reads
     if (list_rd_en) begin
-      half = int'(list_rd_half);
+      half  = int'(list_rd_half);
       group = half_group[half];
       if (half_free[half]) fail($sformatf("list read of half %0d, which is free", half));
       if (group < 0) begin
         fail($sformatf("list read of half %0d, which holds no group", half));
       end else if (int'(list_rd_index) >= group_size[group]) begin
-        fail($sformatf("list read of entry %0d of a group of %0d", list_rd_index, group_size[group]));
+        fail($sformatf("list read of entry %0d of a group of %0d", list_rd_index, group_size[group]
+             ));
       end else begin
         list_pending = 1'b1;
-        list_group = group;
-        list_index = int'(list_rd_index);
+        list_group   = group;
+        list_index   = int'(list_rd_index);
       end
     end
     if (acc_rd_en) begin
-      half = int'(acc_rd_half);
+      half  = int'(acc_rd_half);
       group = half_group[half];
-      key = group * GRAD_WORDS_MAX + int'(acc_rd_word);
+      key   = group * GRAD_WORDS_MAX + int'(acc_rd_word);
       if (half_free[half]) fail($sformatf("word read of half %0d, which is free", half));
       if (!acc_word.exists(key)) begin
         fail($sformatf("read of word %0d, which group %0d does not use", acc_rd_word, group));
       end else begin
         acc_pipe_valid[0] = 1'b1;
-        acc_pipe_key[0] = key;
+        acc_pipe_key[0]   = key;
       end
     end
   endtask
@@ -496,14 +510,21 @@ module tb_grad_flush;
       return;
     end
     e = occ_entry[key];
-    if (int'(row_rd.beats) != beats) fail($sformatf("read of %0d beats, expected %0d", row_rd.beats, beats));
+    if (int'(row_rd.beats) != beats)
+      fail($sformatf("read of %0d beats, expected %0d", row_rd.beats, beats));
     if (!row_rd.tag[GRAD_TAG_ROW]) fail("row read without the row tag bit");
     if (int'(row_rd.port) >= NUM_RD_PORTS) fail($sformatf("read on port %0d", row_rd.port));
 
     // Every earlier write of the row must have its B response
     if ((done_count.exists(addr) ? done_count[addr] : 0) != entries[e].writes_before) begin
-      fail($sformatf("read of row %h after %0d of its %0d earlier writes completed", addr,
-                     done_count.exists(addr) ? done_count[addr] : 0, entries[e].writes_before));
+      fail($sformatf(
+           "read of row %h after %0d of its %0d earlier writes completed",
+           addr,
+           done_count.exists(
+               addr
+           ) ? done_count[addr] : 0,
+           entries[e].writes_before
+           ));
     end
     if (entries[e].writes_before > 0) reads_after_write++;
 
@@ -514,7 +535,7 @@ module tb_grad_flush;
       burst_c b;
       int from;
       int count;
-      from = (part == 0) ? 0 : first_beats;
+      from  = (part == 0) ? 0 : first_beats;
       count = (part == 0) ? first_beats : beats - first_beats;
       if (count == 0) continue;
       b = new();
@@ -574,14 +595,21 @@ module tb_grad_flush;
         fail($sformatf("row %h written, no row expected", grad_ow_beat.addr));
         return;
       end
-      cur_row = exp_rows.pop_front();
+      cur_row  = exp_rows.pop_front();
       cur_beat = 0;
       if (longint'(grad_ow_beat.addr) != cur_row.addr || int'(grad_ow_beat.beats) != beats ||
           int'(grad_ow_beat.sample) != cur_row.sample ||
           int'(grad_ow_beat.feature) != cur_row.feature) begin
-        fail($sformatf("row %h (%0d beats, sample %0d, feature %0d) written, expected %h (sample %0d, feature %0d)",
-                       grad_ow_beat.addr, grad_ow_beat.beats, grad_ow_beat.sample,
-                       grad_ow_beat.feature, cur_row.addr, cur_row.sample, cur_row.feature));
+        fail($sformatf(
+             "row %h (%0d beats, sample %0d, feature %0d) written, expected %h (sample %0d, feature %0d)",
+             grad_ow_beat.addr,
+             grad_ow_beat.beats,
+             grad_ow_beat.sample,
+             grad_ow_beat.feature,
+             cur_row.addr,
+             cur_row.sample,
+             cur_row.feature
+             ));
       end
       if (!first_beat_cycle.exists(cur_row.group)) first_beat_cycle[cur_row.group] = cycle;
     end
@@ -592,8 +620,14 @@ module tb_grad_flush;
     if (grad_ow_beat.data !== cur_row.data[cur_beat]) begin
       for (int lane = 0; lane < BEAT_LANES; lane++) begin
         if (grad_ow_beat.data[lane*32+:32] !== cur_row.data[cur_beat][lane*32+:32]) begin
-          fail($sformatf("row %h beat %0d lane %0d: %h, expected %h", cur_row.addr, cur_beat, lane,
-                         grad_ow_beat.data[lane*32+:32], cur_row.data[cur_beat][lane*32+:32]));
+          fail($sformatf(
+               "row %h beat %0d lane %0d: %h, expected %h",
+               cur_row.addr,
+               cur_beat,
+               lane,
+               grad_ow_beat.data[lane*32+:32],
+               cur_row.data[cur_beat][lane*32+:32]
+               ));
           break;
         end
       end
@@ -622,7 +656,7 @@ module tb_grad_flush;
       void'(b_due.pop_front());
       for (int b = 0; b < r.beats; b++) mem[(r.addr>>6)+b] = r.data[b];
       done_count[r.addr] = (done_count.exists(r.addr) ? done_count[r.addr] : 0) + 1;
-      ow_grad_row_done = 1'b1;
+      ow_grad_row_done   = 1'b1;
     end
   endtask
 
@@ -640,18 +674,23 @@ module tb_grad_flush;
     int gap_max;
     int span;
     int groups_with_rows;
-    if (exp_rows.size() != 0) fail($sformatf("%s: %0d rows never written", sc.name, exp_rows.size()));
+    if (exp_rows.size() != 0)
+      fail($sformatf("%s: %0d rows never written", sc.name, exp_rows.size()));
     if (rows_counted != rows_expected)
       fail($sformatf("%s: %0d rows counted, %0d written", sc.name, rows_counted, rows_expected));
     groups_with_rows = 0;
     foreach (group_size[g]) if (group_size[g] > 0) groups_with_rows++;
     if (groups_counted != groups_with_rows)
-      fail($sformatf("%s: %0d groups counted, expected %0d", sc.name, groups_counted, groups_with_rows));
+      fail($sformatf(
+           "%s: %0d groups counted, expected %0d", sc.name, groups_counted, groups_with_rows));
     gap_max = 0;
     span = 0;
     for (int g = 1; g < sc.groups; g++) begin
-      if (first_beat_cycle.exists(g) && last_beat_cycle.exists(g - 1) &&
-          int'(first_beat_cycle[g] - last_beat_cycle[g-1]) > gap_max)
+      if (first_beat_cycle.exists(
+              g
+          ) && last_beat_cycle.exists(
+              g - 1
+          ) && int'(first_beat_cycle[g] - last_beat_cycle[g-1]) > gap_max)
         gap_max = int'(first_beat_cycle[g] - last_beat_cycle[g-1]);
     end
     if (first_beat_cycle.size() > 0) begin
@@ -663,19 +702,24 @@ module tb_grad_flush;
     end
     $display("grad_flush: %s done, %0d rows written, %0d not written, %0d beats in %0d cycles",
              sc.name, rows_expected, exp_errors, beats_written, span);
-    $display("grad_flush: %s: %0d reads after an earlier write of the row, %0d hold cycles, largest gap between groups %0d cycles",
-             sc.name, reads_after_write, holds, gap_max);
+    $display(
+        "grad_flush: %s: %0d reads after an earlier write of the row, %0d hold cycles, largest gap between groups %0d cycles",
+        sc.name, reads_after_write, holds, gap_max);
     // Steady state from the second group, once the first reads have landed
     if (sc.gap_check) begin
       int steady_beats;
       int steady_span;
       steady_beats = (sc.groups - 1) * sc.entries * beats;
-      steady_span = int'(last_beat_cycle[sc.groups-1] - first_beat_cycle[1] + 1);
+      steady_span  = int'(last_beat_cycle[sc.groups-1] - first_beat_cycle[1] + 1);
       $display("grad_flush: %s: %0d beats from the second group on in %0d cycles", sc.name,
                steady_beats, steady_span);
       if (gap_max > GAP_LIMIT)
-        fail($sformatf("%s: write port idle for %0d cycles between groups, limit %0d", sc.name,
-                       gap_max, GAP_LIMIT));
+        fail($sformatf(
+             "%s: write port idle for %0d cycles between groups, limit %0d",
+             sc.name,
+             gap_max,
+             GAP_LIMIT
+             ));
       if (steady_span > steady_beats + steady_beats / 50 + 8)
         fail($sformatf("%s: %0d beats took %0d cycles", sc.name, steady_beats, steady_span));
     end
@@ -767,8 +811,12 @@ module tb_grad_flush;
             state = 2;
           end
           if (job_cycle > JOB_TIMEOUT) begin
-            fail($sformatf("%s: time-out, %0d rows left, %0d B responses pending", sc.name,
-                           exp_rows.size(), b_rows.size()));
+            fail($sformatf(
+                 "%s: time-out, %0d rows left, %0d B responses pending",
+                 sc.name,
+                 exp_rows.size(),
+                 b_rows.size()
+                 ));
             $display("FAIL grad_flush: %0d errors", errors);
             $finish;
           end
@@ -789,11 +837,20 @@ module tb_grad_flush;
         if (state != 1 || end_seen) fail("job status outside a job");
         if (exp_rows.size() != 0 || cur_row != null) fail("job status before the last row");
         if (grad_ow_end !== exp_end) begin
-          fail($sformatf("%s: status errs %b first %0d at (%0d, %0d) poisoned %0d, expected errs %b first %0d at (%0d, %0d) poisoned %0d",
-                         sc.name, grad_ow_end.errs, grad_ow_end.first_err, grad_ow_end.first_sample,
-                         grad_ow_end.first_feature, grad_ow_end.poisoned, exp_end.errs,
-                         exp_end.first_err, exp_end.first_sample, exp_end.first_feature,
-                         exp_end.poisoned));
+          fail($sformatf(
+               "%s: status errs %b first %0d at (%0d, %0d) poisoned %0d, expected errs %b first %0d at (%0d, %0d) poisoned %0d",
+               sc.name,
+               grad_ow_end.errs,
+               grad_ow_end.first_err,
+               grad_ow_end.first_sample,
+               grad_ow_end.first_feature,
+               grad_ow_end.poisoned,
+               exp_end.errs,
+               exp_end.first_err,
+               exp_end.first_sample,
+               exp_end.first_feature,
+               exp_end.poisoned
+               ));
         end
         end_seen = 1'b1;
       end
@@ -818,7 +875,7 @@ module tb_grad_flush;
     acc_rd_ue = 1'b0;
     list_rd_entry = '0;
     list_rd_poison = 1'b0;
-    $display("grad_flush: %0d read ports, %0d scenarios", NUM_RD_PORTS, 6);
+    $display("grad_flush: %0d read ports, %0d scenarios", NUM_RD_PORTS, scens.size());
 
     // Asynchronous reset from a known level, released between edges
     rst_n = 1'b1;
