@@ -3,6 +3,7 @@ rtl/fsh_secded_pkg.sv
 rtl/fsh_idx_pkg.sv
 rtl/fsh_idx_recip_pkg.sv
 rtl/fsh_hot_fill_pkg.sv
+rtl/fsh_grad_pkg.sv
 rtl/fsh_secded_enc.sv
 rtl/fsh_secded_dec.sv
 rtl/fsh_fifo.sv
@@ -57,4 +58,10 @@ rtl/fsh_hot_fill_entry.sv
 rtl/fsh_hot_fill_rows.sv
 rtl/fsh_hot_fill.sv
 rtl/fsh_hot.sv
+rtl/fsh_grad_bag.sv
+rtl/fsh_grad_coef.sv
+rtl/fsh_grad_lookup.sv
+rtl/fsh_grad_issue.sv
+rtl/fsh_grad_acc.sv
+rtl/fsh_grad_collect.sv
 rtl/fsh_top.sv

@@ -23,3 +23,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/fsh_idx*.sv" -match "*'off_creq_push_ready'
 
 // The flop arrays of the RAM wrappers hold no control state, so only the macro mapping uses the reset
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_ram_*.sv" -match "*'rst_n'*"
+
+// Each gradient stage reads only its own fields of the job, bag, head and row structs
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_*.sv" -match "*'job_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_bag.sv" -match "*'bag_in'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_lookup.sv" -match "*'head'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_lookup.sv" -match "*'row_in'*"
+
+// Entry and word indexes have the width of the largest build, and smaller builds use their low bits
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_*.sv" -match "*'list_rd_index'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_acc.sv" -match "*'acc_rd_word'*"
