@@ -97,10 +97,11 @@ module fsh_grad_chk
   assert property (busy_q |-> job_q.backward)
   else $error("fsh_grad_chk: job without the backward flag");
 
+  // B responses of the last rows may still arrive after the status is taken
   a_idle_quiet :
   assert property (!busy_q |-> !grad_issue_rd_valid && !dy_rd_valid && !row_rd_valid &&
       (rob_grad_beat_valid == '0) && !grad_ow_beat_valid && !grad_ow_end_valid &&
-      !ow_grad_row_done && !grad_hot_upd_valid && !close_valid && !list_rd_en && !acc_rd_en)
+      !grad_hot_upd_valid && !close_valid && !list_rd_en && !acc_rd_en)
   else $error("fsh_grad_chk: backward activity outside a backward job");
 
   a_inputs_in_job :
@@ -151,7 +152,6 @@ bind fsh_grad fsh_grad_chk #(
     .grad_ow_end_valid   (grad_ow_end_valid),
     .ow_grad_end_ready   (ow_grad_end_ready),
     .grad_ow_end         (grad_ow_end),
-    .ow_grad_row_done    (ow_grad_row_done),
     .grad_hot_upd_valid  (grad_hot_upd_valid),
     .close_valid         (close_valid),
     .list_rd_en          (list_rd_en),
