@@ -32,7 +32,6 @@ module fsh_grad_chk
     input logic                                            grad_ow_end_valid,
     input logic                                            ow_grad_end_ready,
     input gend_t                                           grad_ow_end,
-    input logic                                            ow_grad_row_done,
     input logic                                            grad_hot_upd_valid,
     input logic                                            close_valid,
     input logic                                            list_rd_en,
