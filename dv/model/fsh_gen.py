@@ -39,6 +39,7 @@ MEASURES = ("gather", "overlap")
 
 HOT_KINDS = {"pin": fm.KIND_PIN, "unpin": fm.KIND_UNPIN, "unpin_all": fm.KIND_UNPIN_ALL}
 HOT_REGISTERS = ("lookups", "hits", "entries", "fill", "corrected", "uncorrected", "parity")
+GRAD_REGISTERS = ("contrib", "merged", "rows", "groups", "corrected", "uncorrected", "hot_updated")
 OUTCOME_NAMES = {0: "ok", None: "duplicate"}
 
 
@@ -55,6 +56,18 @@ def hot_inject_value(spec):
     value = bits[0] | (bits[-1] << 8) | fm.HOT_INJECT_ARM | (target << 18) | (parse_int(spec.get("word", 0)) << 20)
     if len(bits) == 2:
         value |= fm.HOT_INJECT_TWO
+    return value
+
+
+def grad_inject_value(spec):
+    """GRAD_INJECT value with ARM set."""
+    bits = [parse_int(b) for b in spec["bits"]]
+    codeword = parse_int(spec.get("codeword", 0))
+    if not 1 <= len(bits) <= 2 or not all(0 <= b < 128 for b in bits) or not 0 <= codeword < 32:
+        raise CaseError("an accumulator flip takes one or two bit positions from 0 to 127 and a codeword from 0 to 31")
+    value = bits[0] | (bits[-1] << 8) | fm.GRAD_INJECT_ARM | (codeword << 18)
+    if len(bits) == 2:
+        value |= fm.GRAD_INJECT_TWO
     return value
 
 
@@ -324,6 +337,7 @@ class CaseBuilder:
         self.b_holds = []
         self.flips = {}
         self.hot_injects = {}
+        self.grad_injects = {}
         self.patches = {}
         self.patch_lines = []
         self.current = None
@@ -363,17 +377,22 @@ class CaseBuilder:
         self.ring_size = ring_size
         self.mem.map_region(self.ring_base, ring_size * fm.DESC_BYTES, self.rng)
         for k, job in enumerate(self.job_specs):
-            if job.get("kind", "gather") == "gather":
+            kind = job.get("kind", "gather")
+            if kind == "gather":
                 self.jobs.append(self.build_job(k, job))
+            elif kind == "backward":
+                self.jobs.append(self.build_backward_job(k, job))
             else:
                 self.jobs.append(self.hot_stub(k, job))
 
         # Pin and unpin lists name rows of any gather job, so they are laid out last
         for k, job in enumerate(self.job_specs):
-            if self.jobs[k]["kind"] != fm.KIND_GATHER:
+            if self.jobs[k]["kind"] not in (fm.KIND_GATHER, fm.KIND_BACKWARD):
                 self.build_hot_job(self.jobs[k], job)
             if "hot_inject" in job:
                 self.hot_injects[k] = hot_inject_value(job["hot_inject"])
+            if "grad_inject" in job:
+                self.grad_injects[k] = grad_inject_value(job["grad_inject"])
             if "patch" in job:
                 self.patches[k] = [self.patch_row(self.jobs[k], item) for item in job["patch"]]
         for k, job in enumerate(self.job_specs):
@@ -543,6 +562,74 @@ class CaseBuilder:
             setattr(entry, "fmt" if name == "format" else name, parse_int(value))
         return entry
 
+    def build_backward_job(self, number, spec):
+        rng = self.rng
+        kind = spec.get("values", self.case.get("values", "normal"))
+        batch = parse_int(spec.get("batch", 1))
+        dim = parse_int(spec.get("dim", 16))
+        mode = fm.MODE_NAMES[spec.get("mode", "sum")]
+        idx64 = bool(spec.get("idx64", False))
+        dy_bf16 = bool(spec.get("dy_bf16", False))
+        width = 8 if idx64 else 4
+        flags = mode | (fm.FLAG_IDX64 if idx64 else 0) | (fm.FLAG_DENSE_BF16 if dy_bf16 else 0)
+
+        # Flags that a backward job ignores are drawn at random
+        ignored = int(rng.integers(0, 8))
+        flags |= (fm.FLAG_OUT_BF16 if ignored & 1 else 0) | (fm.FLAG_DENSE_FIRST if ignored & 2 else 0) \
+            | (fm.FLAG_HOT if ignored & 4 else 0)
+        info = {"number": number, "kind": fm.KIND_BACKWARD, "width": width, "tables": [], "batch": batch,
+                "dim": dim, "dy_bf16": dy_bf16}
+        self.current = info
+
+        # Destination tables with their lists, FP32 unless a case overrides the entry
+        entries = []
+        for tspec in expand_tables(spec["tables"]):
+            tspec = dict(tspec)
+            tspec.setdefault("format", "fp32")
+            entries.append(self.build_table(tspec, info, batch, dim, mode, width, kind))
+        tables = len(entries)
+
+        # Gradients, one vector of D elements a pitch for every sample and table
+        pitch = fm.dy_pitch(dim, dy_bf16)
+        dy_kind = spec.get("dy_values", kind)
+        image = bytearray(rng.integers(0, 256, batch * tables * pitch, dtype=np.uint8).tobytes())
+        scale = edge_scale(rng, dy_kind)
+        for k in range(batch * tables):
+            values = random_f32(rng, dim, dy_kind) * scale
+            if dy_bf16:
+                data = fm.f32_to_bf16_bits(values).astype("<u2")
+                if dy_kind == "edge":
+                    data = edge_bits(rng, data, EDGE_BF16, EDGE_BF16_NAN_INF)
+                data = data.tobytes()
+            else:
+                data = values.astype("<f4").tobytes()
+            image[k * pitch:k * pitch + len(data)] = data
+        if "dy_page_offset" in spec:
+            dy_addr = self.layout.alloc_page_offset(len(image), parse_int(spec["dy_page_offset"]))
+        else:
+            dy_addr = self.layout.alloc(len(image))
+        self.put(dy_addr, bytes(image))
+        info["dense_addr"] = dy_addr
+        info["dy_pitch"] = pitch
+
+        table_addr = self.layout.alloc(tables * fm.TABLE_ENTRY_BYTES)
+        self.put(table_addr, b"".join(self.fill_reserved(fm.pack_table_entry(e), fm.TABLE_RESERVED)
+                                      for e in entries))
+        info["table_addr"] = table_addr
+
+        # The output address is ignored, so it holds any value
+        desc = fm.Descriptor(tag=parse_int(spec.get("tag", 0x1000 + number)), batch=batch, tables=tables, flags=flags,
+                             dim=dim, dense_addr=dy_addr, out_addr=int(rng.integers(0, 1 << 63)), table_addr=table_addr,
+                             kind=fm.KIND_BACKWARD)
+        for name, value in spec.get("desc", {}).items():
+            setattr(desc, name, parse_int(value))
+        desc_addr = self.ring_base + (number % self.ring_size) * fm.DESC_BYTES
+        image = self.descriptor_image(desc)
+        self.mem.write(desc_addr, image)
+        self.desc_images.append(image)
+        info["desc_addr"] = desc_addr
+        return info
+
     def pinned_bag(self, tspec, rows, length):
         """A bag whose given share of lookups falls in the first rows of the table, the ones a
         pin job names, and the rest in the rows after them, in random order."""
@@ -585,7 +672,7 @@ class CaseBuilder:
         else:
             raise CaseError(f"job {job} is not laid out before the row that names it")
         table = parse_int(table)
-        if info["kind"] != fm.KIND_GATHER:
+        if info["kind"] not in (fm.KIND_GATHER, fm.KIND_BACKWARD):
             raise CaseError(f"job {job} is a {fm.KIND_NAMES[info['kind']]} job and has no tables")
         if info is self.current and table == len(info["tables"]) + 1 and getattr(self, "current_table", None):
             return self.current_table[1]
@@ -598,15 +685,24 @@ class CaseBuilder:
         cache set of a named row."""
         if not isinstance(row, dict):
             return parse_int(row)
-        ref = row["same_set_as"]
+        if "same_grad_set_as" in row:
+            ref = row["same_grad_set_as"]
+
+            def set_of(addr):
+                return fm.grad_set(addr, self.build.grad_sets)
+        else:
+            ref = row["same_set_as"]
+
+            def set_of(addr):
+                return fm.hot_set(addr, self.build.hot_sets)
         ref_table = self.table_ref(ref["job"], ref["table"])
         ref_addr = ref_table["base"] + self.resolve_row(ref["job"], ref["table"], ref["row"]) * ref_table["pitch"]
-        target = fm.hot_set(ref_addr, self.build.hot_sets)
+        target = set_of(ref_addr)
         tinfo = self.table_ref(job, table)
         skip = parse_int(row.get("skip", 0))
         for index in range(parse_int(row.get("from", 0)), tinfo["rows"]):
             addr = tinfo["base"] + index * tinfo["pitch"]
-            if addr != ref_addr and fm.hot_set(addr, self.build.hot_sets) == target:
+            if addr != ref_addr and set_of(addr) == target:
                 if skip == 0:
                     return index
                 skip -= 1
@@ -753,6 +849,14 @@ class CaseBuilder:
             for index in self.bag_indices(table, parse_int(item["sample"])):
                 out += beats_of(table["base"] + index * table["pitch"], table["size"])
             return out
+        if kind == "dy":
+            if info["kind"] != fm.KIND_BACKWARD:
+                raise CaseError("a dY target needs a backward job")
+            start = info["dense_addr"] + (parse_int(item["sample"]) * len(info["tables"]) + parse_int(item["table"]) - 1) \
+                * info["dy_pitch"]
+            if beat is not None:
+                return [start + parse_int(beat) * fm.BEAT_BYTES]
+            return beats_of(start, info["dy_pitch"])
         if kind == "dense":
             start = info["dense_addr"] + parse_int(item["sample"]) * info["dim"] * info["dense_size"]
             if beat is not None:
@@ -765,6 +869,11 @@ class CaseBuilder:
             resp = RESP_CODES[err.get("resp", "slverr").lower()]
             if err["kind"] == "write":
                 self.pending_write_errors.append((info, parse_int(err["sample"]), parse_int(err.get("beat", 0)), resp))
+                continue
+            if err["kind"] == "row_write":
+                # A failing write response on every write of one destination beat
+                addr = self.target_beats(info, {**err, "kind": "row"})[0]
+                self.mem.wr_err[addr] = resp
                 continue
             if err["kind"] == "past_table":
                 self.error_past_table(info, err, resp)
@@ -1489,6 +1598,20 @@ def check_expectations(builder, results):
                 misses.append(f"job {k}: entry outcomes {names}, expected {want['outcomes']}")
         if "rejected" in want and bool(result.rejected) != bool(want["rejected"]):
             misses.append(f"job {k}: rejected {bool(result.rejected)}, expected {bool(want['rejected'])}")
+        backward = {"groups": len(result.grad_groups), "rows_written": len(result.grad_writes),
+                    "contrib": result.grad_contrib, "merged": result.grad_merged, "hot_updated": result.hot_updated,
+                    "entries": [len(group.entries) for group in result.grad_groups]}
+        for name, value in backward.items():
+            if name in want and value != want[name]:
+                misses.append(f"job {k}: {name} {value}, expected {want[name]}")
+    want = builder.case.get("expect_grad_regs")
+    if want is not None:
+        got = dict(zip(GRAD_REGISTERS, builder.engine.grad.registers() + [builder.engine.hot.counts["updated"]]))
+        for name, value in want.items():
+            if got[name] != parse_int(value):
+                misses.append(f"{name} {got[name]}, expected {parse_int(value)}")
+    if builder.grad_unchecked and not builder.case.get("allow_unchecked_reads", False):
+        misses.append(f"{len(builder.grad_unchecked)} written beats have reads that may be left out")
     want = builder.case.get("expect_hot_regs")
     if want is not None:
         got = dict(zip(HOT_REGISTERS, builder.engine.hot.registers()))
@@ -1566,6 +1689,13 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
             for addr, beats in result.row_bursts:
                 f.write(f"{addr:012x} {beats}\n")
 
+    # Reads that the engine may or may not issue, which the testbench accepts either way
+    with open(os.path.join(out_dir, "row_bursts_optional.txt"), "w") as f:
+        for result in results:
+            for addr, beats in result.optional_bursts:
+                f.write(f"{addr:012x} {beats}\n")
+    write_grad_outputs(out_dir, builder, results)
+
     expected = []
     for result in results:
         expected.extend(result.output_beats())
@@ -1581,6 +1711,7 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         f.write(f"seed {builder.seed}\n")
         f.write(f"build {build.num_rd_ports} {build.ids_per_port} {build.array_n} {build.d_max} {build.f_max}\n")
         f.write(f"hot {build.hot_sets} {build.hot_ways} {build.hot_beats}\n")
+        f.write(f"grad {build.grad_words} {build.grad_sets} {build.grad_ways}\n")
         f.write(f"ring {builder.ring_base:012x} {builder.ring_size} {len(results)}\n")
         f.write(f"doorbells {len(doorbells)} {' '.join(str(d) for d in doorbells)}\n")
         lat = timing["rd_latency"]
@@ -1613,6 +1744,13 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         for k in sorted(builder.patches):
             f.write(f"patch {k}\n")
         f.write("hot_regs " + " ".join(str(v) for v in builder.engine.hot.registers()) + "\n")
+        for k in sorted(builder.grad_injects):
+            f.write(f"grad_inject {k} {builder.grad_injects[k]:06x} {int(builder.grad_inject_applied[k])}\n")
+        grad_regs = builder.engine.grad.registers() + [builder.engine.hot.counts["updated"]]
+        f.write("grad_regs " + " ".join(str(v) for v in grad_regs) + "\n")
+        f.write("grad_limits {} {} {}\n".format(*grad_limits(case, results)))
+        if "reset_at" in case:
+            f.write(f"reset_at {case['reset_at']['kind']} {parse_int(case['reset_at']['count'])}\n")
         for name in case.get("checks", []):
             if name not in CHECKS:
                 raise CaseError(f"unknown check {name}")
@@ -1645,6 +1783,11 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
             desc = result.desc
             if desc is None:
                 shape = "descriptor unreadable"
+            elif result.kind == fm.KIND_BACKWARD:
+                shape = (f"backward B {desc.batch} T {desc.tables} D {desc.dim} mode {desc.mode} flags 0x{desc.flags:02x} "
+                         f"contributions {result.grad_contrib} merged {result.grad_merged} "
+                         f"groups {len(result.grad_groups)} rows {len(result.grad_writes)} "
+                         f"cache updates {result.hot_updated}")
             elif result.kind != fm.KIND_GATHER:
                 shape = f"{fm.KIND_NAMES[result.kind]} list of {desc.batch} entries"
             else:
@@ -1654,26 +1797,94 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
                     f"poisoned {c.poisoned}\n")
 
 
+def grad_limits(case, results):
+    """Most stall cycles, and least and most hold cycles, or -1 for no bound. Lookups wait only
+    for a word being added, and a row read waits only for a row of an earlier group of its job."""
+    backward = [r for r in results if r.kind == fm.KIND_BACKWARD and not r.rejected]
+    stall_max = -1 if any(r.grad_merged for r in backward) else 0
+    repeated = False
+    for result in backward:
+        seen = {}
+        for group in result.grad_groups:
+            for entry in group.entries:
+                seen[entry.addr] = seen.get(entry.addr, 0) + 1
+        repeated |= any(count > 1 for count in seen.values())
+    hold_min = parse_int(case.get("expect_grad_holds_min", 0))
+    if hold_min and not repeated:
+        raise CaseError("the case asks for held row reads, but no row of a backward job is in two groups")
+    return stall_max, hold_min, -1 if repeated else 0
+
+
+def write_grad_outputs(out_dir, builder, results):
+    """Row writes of every backward job in order, the final value of every beat they write, and
+    the writes each read of such a beat must follow."""
+    with open(os.path.join(out_dir, "grad_writes.txt"), "w") as f:
+        for number, result in enumerate(results):
+            for row, write in enumerate(result.grad_writes):
+                for k in range(0, len(write.data), fm.BEAT_BYTES):
+                    f.write(f"{number} {row} {write.addr + k:012x} {beat_hex(write.data[k:k + fm.BEAT_BYTES])}\n")
+    with open(os.path.join(out_dir, "grad_image.hex"), "w") as f:
+        for beat in sorted(builder.grad_final):
+            number, data = builder.grad_final[beat]
+            f.write(f"{number} {beat:012x} {beat_hex(data)}\n")
+
+    with open(os.path.join(out_dir, "grad_reads.txt"), "w") as f:
+        for number, beat, count in builder.grad_read_lines:
+            f.write(f"{number} {beat:012x} {count}\n")
+
+
+def grad_read_order(builder, results):
+    """Writes of its beat that every read of a written beat must follow, in program order.
+    Reads of one gather job all follow the same writes, so their order among themselves does
+    not matter."""
+    events = []
+    for number, result in enumerate(results):
+        if result.rejected:
+            continue
+        if result.kind == fm.KIND_GATHER:
+            events += [(number, "read", addr, beats, False) for addr, beats in result.row_bursts]
+        elif result.kind == fm.KIND_BACKWARD:
+            events += [(number,) + event for event in result.grad_events]
+    written = set(builder.grad_final)
+    done = {}
+    unchecked = set()
+    lines = []
+    for number, what, addr, beats, *optional in events:
+        for beat in range(addr, addr + beats * fm.BEAT_BYTES, fm.BEAT_BYTES):
+            if what == "write":
+                done[beat] = done.get(beat, 0) + 1
+            elif beat in written:
+                # A read that may be left out would shift the count of every later read of its beat
+                if optional[0]:
+                    unchecked.add(beat)
+                lines.append((number, beat, done.get(beat, 0)))
+    builder.grad_unchecked = unchecked
+    builder.grad_read_lines = [line for line in lines if line[1] not in unchecked]
+
+
 def run_case(case, build, seed, build_name="default"):
     """Lay out a case in memory and run the model over its ring."""
     builder = CaseBuilder(case, build, seed)
     builder.build_name = build_name
     builder.build_case()
     mem = builder.mem
-    patched = {beat for items in builder.patches.values() for addr, data in items for beat in beats_of(addr, len(data))}
-    original = {beat: bytes(mem.beats[beat]) for beat in patched if beat in mem.beats}
 
     def run_all():
         # Software writes each descriptor into its slot just before ringing for it, and the
-        # testbench writes a job's patches once the job has completed
+        # testbench writes a job's patches once the job has completed. Backward jobs write
+        # memory, so the image is put back afterwards and their final beats kept aside
+        initial = {beat: bytes(data) for beat, data in mem.beats.items()}
         engine = fm.Engine(mem, build)
         builder.engine = engine
         builder.patch_lines = []
         builder.inject_applied = {}
+        builder.grad_inject_applied = {}
         results = []
         for info, image in zip(builder.jobs, builder.desc_images):
             number = info["number"]
             mem.write(info["desc_addr"], image)
+            if number in builder.grad_injects:
+                engine.grad.write_inject(builder.grad_injects[number])
             if number in builder.hot_injects:
                 engine.hot.write_inject(builder.hot_injects[number])
             flip = builder.flips.get(number, (0, None))[1]
@@ -1683,16 +1894,22 @@ def run_case(case, build, seed, build_name="default"):
                 raise CaseError(f"job {number}: {err}")
             if number in builder.hot_injects:
                 builder.inject_applied[number] = not engine.hot.inject & fm.HOT_INJECT_ARM
+            if number in builder.grad_injects:
+                builder.grad_inject_applied[number] = not engine.grad.inject & fm.GRAD_INJECT_ARM
             for addr, data in builder.patches.get(number, []):
                 mem.write(addr, data)
                 builder.patch_lines += [(number, beat, bytes(mem.beats[beat])) for beat in beats_of(addr, len(data))]
 
-        # Leave the image as it was before the patches
-        for beat in patched:
-            if beat in original:
-                mem.beats[beat] = bytearray(original[beat])
-            else:
-                del mem.beats[beat]
+        # Keep the final beats of the backward writes, then put back the image as it was before
+        # the patches and the writes
+        builder.grad_final = {}
+        for number, result in enumerate(results):
+            for write in result.grad_writes:
+                for k in range(0, len(write.data), fm.BEAT_BYTES):
+                    builder.grad_final[write.addr + k] = number
+        builder.grad_final = {beat: (number, bytes(mem.beats[beat])) for beat, number in builder.grad_final.items()}
+        mem.beats.clear()
+        mem.beats.update({beat: bytearray(data) for beat, data in initial.items()})
         return results
 
     results = run_all()
@@ -1706,6 +1923,7 @@ def run_case(case, build, seed, build_name="default"):
             addr = result.desc.out_addr + sample * result.out_pitch + beat * fm.BEAT_BYTES
             builder.mem.wr_err[addr] = resp
         results = run_all()
+    grad_read_order(builder, results)
     return builder, results
 
 
@@ -1805,7 +2023,13 @@ def main(argv=None):
     print(f"gen: {len(results)} jobs, {rows} rows gathered, {len(builder.mem.beats)} memory beats, "
           f"{beats} output beats, {len(builder.mem.rd_err)} read errors, {len(builder.mem.wr_err)} write errors, "
           f"{len(builder.rd_delay)} delayed beats")
-    hot_jobs = sum(r.kind != fm.KIND_GATHER for r in results)
+    backward = [r for r in results if r.kind == fm.KIND_BACKWARD]
+    if backward:
+        print(f"gen: {len(backward)} backward jobs, {sum(r.grad_contrib for r in backward)} contributions, "
+              f"{sum(len(r.grad_groups) for r in backward)} groups, {sum(len(r.grad_writes) for r in backward)} rows "
+              f"written, {sum(r.hot_updated for r in backward)} cache updates, "
+              f"{len(builder.grad_unchecked)} beats without a read order check")
+    hot_jobs = sum(r.kind not in (fm.KIND_GATHER, fm.KIND_BACKWARD) for r in results)
     hits = sum(len(r.hot_hits) for r in results)
     bursts = sum(len(r.row_bursts) for r in results)
     print(f"gen: {hot_jobs} pin and unpin jobs, {hits} cache hits, {bursts} row bursts, "

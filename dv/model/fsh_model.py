@@ -48,7 +48,9 @@ KIND_GATHER = 0
 KIND_PIN = 1
 KIND_UNPIN = 2
 KIND_UNPIN_ALL = 3
-KIND_NAMES = {KIND_GATHER: "gather", KIND_PIN: "pin", KIND_UNPIN: "unpin", KIND_UNPIN_ALL: "unpin_all"}
+KIND_BACKWARD = 4
+KIND_NAMES = {KIND_GATHER: "gather", KIND_PIN: "pin", KIND_UNPIN: "unpin", KIND_UNPIN_ALL: "unpin_all",
+              KIND_BACKWARD: "backward"}
 
 ERR_DESC = 1
 ERR_DESC_INVALID = 2
@@ -80,6 +82,9 @@ class Build:
     hot_sets: int = 256
     hot_ways: int = 4
     hot_beats: int = 1024
+    grad_words: int = 128
+    grad_sets: int = 64
+    grad_ways: int = 4
 
     @property
     def latency_k(self):
@@ -90,15 +95,19 @@ class Build:
     def build2(self):
         return self.hot_sets | (self.hot_ways << 12) | (self.hot_beats << 16)
 
+    @property
+    def build3(self):
+        return self.grad_words | (self.grad_sets << 16) | (self.grad_ways << 24)
+
 
 LATENCY_K = {16: 42, 8: 34, 2: 28}
 
 BUILDS = {
     "default": Build(),
     "small": Build(num_rd_ports=1, ids_per_port=64, array_n=8, d_max=64, f_max=16,
-                   hot_sets=128, hot_ways=4, hot_beats=512),
+                   hot_sets=128, hot_ways=4, hot_beats=512, grad_words=64, grad_sets=32, grad_ways=4),
     "mid": Build(num_rd_ports=2, ids_per_port=16, array_n=8, d_max=128, f_max=40,
-                 hot_sets=64, hot_ways=2, hot_beats=256),
+                 hot_sets=64, hot_ways=2, hot_beats=256, grad_words=32, grad_sets=8, grad_ways=2),
 }
 
 
@@ -385,7 +394,7 @@ def bad_address(addr):
     return addr % BEAT_BYTES != 0 or addr >= ADDR_LIMIT
 
 
-def descriptor_valid(desc, build):
+def descriptor_valid(desc, build, check_out=True):
     if desc.batch == 0:
         return False
     if desc.tables == 0 or desc.tables > build.f_max - 1:
@@ -394,7 +403,8 @@ def descriptor_valid(desc, build):
         return False
     if desc.mode == 3 or desc.flags & 0x80:
         return False
-    return not any(bad_address(a) for a in (desc.dense_addr, desc.out_addr, desc.table_addr))
+    addrs = (desc.dense_addr, desc.out_addr, desc.table_addr) if check_out else (desc.dense_addr, desc.table_addr)
+    return not any(bad_address(a) for a in addrs)
 
 
 def table_valid(entry, desc):
@@ -568,7 +578,7 @@ class HotHit:
 class HotCache:
     """Entries, data store and counters of the hot-row cache."""
 
-    COUNTERS = ("lookups", "hits", "corrected", "uncorrected", "parity")
+    COUNTERS = ("lookups", "hits", "corrected", "uncorrected", "parity", "updated")
 
     def __init__(self, build):
         self.build = build
@@ -741,11 +751,164 @@ class HotCache:
                 if way.state == WAY_TAKEN:
                     way.state = WAY_FREE if way.failed else WAY_VALID
 
+    # Rows written by backward jobs
+
+    def write_update(self, addr, dim, data):
+        """Copy a written FP32 row into a valid entry of the same address and D, with fresh check
+        bits. Returns True when an entry was updated."""
+        ways = [way for way in self.ways[hot_set(addr, self.build.hot_sets)] if way.state == WAY_VALID]
+        if any(not hot_tag_good(way.tag) for way in ways):
+            raise ModelUndefined(f"row 0x{addr:012x} is written while its cache set holds a tag with a parity error")
+        matches = [way for way in ways if unpack_hot_tag(way.tag)[:3] == (addr, FMT_FP32, dim)]
+        if len(matches) > 1:
+            raise ModelUndefined(f"written row 0x{addr:012x} matches {len(matches)} ways")
+        if not matches:
+            return False
+        beat = unpack_hot_tag(matches[0].tag)[3]
+        for k in range(dim // 16):
+            self.data[beat + k] = bytes(data[k * BEAT_BYTES:(k + 1) * BEAT_BYTES])
+            for word in range(HOT_CODEWORDS):
+                self.data_flip.pop((beat + k, word), None)
+        self.count("updated")
+        return True
+
 
 def hot_entry_valid(addr, fmt, dim, build):
     if addr % 16 or addr >= ADDR_LIMIT or fmt > FMT_FP8_E5M2:
         return False
     return dim % 16 == 0 and 16 <= dim <= build.d_max
+
+
+# Backward scatter-add
+
+GRAD_LANES = 64
+GRAD_CODEWORDS = 32
+GRAD_ADDR_BITS = 42
+GRAD_INJECT_ARM = 1 << 16
+GRAD_INJECT_TWO = 1 << 17
+
+
+def grad_set(addr, sets):
+    """Set of a destination row: XOR of the slices of address bits 47:6, log2(sets) bits each."""
+    width = sets.bit_length() - 1
+    folded = 0
+    bits = (addr >> 6) & ((1 << GRAD_ADDR_BITS) - 1)
+    while bits:
+        folded ^= bits & (sets - 1)
+        bits >>= width
+    return folded
+
+
+def grad_row_words(dim):
+    return -(-dim // GRAD_LANES)
+
+
+def dy_pitch(dim, bf16):
+    return round_up(dim * (2 if bf16 else 4), BEAT_BYTES)
+
+
+def grad_inject_mask(value):
+    """Codeword and bit mask that a GRAD_INJECT value flips."""
+    bits = {value & 0x7F}
+    if value & GRAD_INJECT_TWO:
+        bits.add((value >> 8) & 0x7F)
+    mask = 0
+    for bit in bits:
+        if bit < CODEWORD_BITS:
+            mask |= 1 << bit
+    return (value >> 18) & 0x1F, mask
+
+
+@dataclass
+class GradEntry:
+    addr: int
+    word: int
+    sample: int
+    feature: int
+    acc: np.ndarray
+    poison: bool = False
+    flips: dict = field(default_factory=dict)
+
+
+@dataclass
+class GradWrite:
+    addr: int
+    data: bytes
+    sample: int
+    feature: int
+    group: int
+    failed: bool = False
+
+
+class GradGroup:
+    """Entries of one group with their set occupancy and word fill."""
+
+    def __init__(self, build):
+        self.build = build
+        self.entries = []
+        self.by_addr = {}
+        self.taken = {}
+        self.fill = 0
+
+    def open(self, addr, dim):
+        """Way of a new entry, or None when the group cannot take it."""
+        ways = self.taken.setdefault(grad_set(addr, self.build.grad_sets), set())
+        free = [way for way in range(self.build.grad_ways) if way not in ways]
+        if not free or self.fill + grad_row_words(dim) > self.build.grad_words:
+            return None
+        ways.add(free[0])
+        return free[0]
+
+
+class GradUnit:
+    """Counters and injection of the backward unit, which outlive a job."""
+
+    COUNTERS = ("contrib", "merged", "rows", "groups", "corrected", "uncorrected")
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.inject = 0
+        self.counts = {name: 0 for name in self.COUNTERS}
+
+    def count(self, name, step=1):
+        self.counts[name] = min(COUNTER_MAX, self.counts[name] + step)
+
+    def registers(self):
+        """GRAD_CONTRIB, GRAD_MERGED, GRAD_ROWS, GRAD_GROUPS, GRAD_ECC_CORR and GRAD_ECC_UNCORR."""
+        return [self.counts[name] for name in self.COUNTERS]
+
+    def write_inject(self, value):
+        self.inject = value
+
+    def take_flip(self):
+        """(codeword, mask) of the next accumulator word written, which disarms the injection."""
+        if not self.inject & GRAD_INJECT_ARM:
+            return None
+        self.inject &= ~GRAD_INJECT_ARM
+        return grad_inject_mask(self.inject)
+
+    def read_word(self, entry, word):
+        """Decode one accumulator word: count its codewords and report an uncorrectable one."""
+        flip = entry.flips.get(word)
+        if flip is None:
+            return False
+        flips = bin(flip[1]).count("1")
+        if flips == 1:
+            self.count("corrected")
+        elif flips >= 2:
+            self.count("uncorrected")
+            return True
+        return False
+
+    def write_words(self, entry, words):
+        """Write an entry's words whole, the armed flip going into the first one."""
+        for word in range(words):
+            entry.flips.pop(word, None)
+            flip = self.take_flip()
+            if flip is not None and flip[1]:
+                entry.flips[word] = flip
 
 
 # Job results
@@ -798,10 +961,18 @@ class JobResult:
     hot_hits: list = field(default_factory=list)
     stale_hits: int = 0
     outcomes: list = field(default_factory=list)
+    optional_bursts: list = field(default_factory=list)
+    grad_groups: list = field(default_factory=list)
+    grad_writes: list = field(default_factory=list)
+    grad_events: list = field(default_factory=list)
+    grad_contrib: int = 0
+    grad_merged: int = 0
+    hot_updated: int = 0
+    grad_row_errors: list = field(default_factory=list)
 
     @property
     def kind(self):
-        return KIND_GATHER if self.desc is None or self.desc.kind > KIND_UNPIN_ALL else self.desc.kind
+        return KIND_GATHER if self.desc is None or self.desc.kind > KIND_BACKWARD else self.desc.kind
 
     @property
     def features(self):
@@ -876,10 +1047,12 @@ class Engine:
         self.mem = mem
         self.build = build
         self.hot = HotCache(build)
+        self.grad = GradUnit()
 
     def reset(self):
-        """Reset empties the cache and disarms its injection."""
+        """Reset empties the cache and clears the counters and injections."""
         self.hot.reset()
+        self.grad.reset()
 
     def run_ring(self, ring_base, ring_size, num_jobs):
         results = []
@@ -905,8 +1078,10 @@ class Engine:
             return self.reject(result, ERR_DESC, 0)
         desc = unpack_descriptor(data)
         result.desc = desc
-        if desc.kind > KIND_UNPIN_ALL:
+        if desc.kind > KIND_BACKWARD:
             return self.reject(result, ERR_DESC_INVALID, desc.tag)
+        if desc.kind == KIND_BACKWARD:
+            return self.run_backward(result)
         if desc.kind != KIND_GATHER:
             return self.run_hot_job(result)
         if not descriptor_valid(desc, self.build):
@@ -1100,6 +1275,204 @@ class Engine:
         else:
             result.completion = Completion(desc.tag, 0, 0, 0, 0, 0, 0)
         return result
+
+    # Backward jobs
+
+    def run_backward(self, result):
+        """Contributions of every lookup, table by table, collected in groups and flushed in
+        order."""
+        desc = result.desc
+        if not descriptor_valid(desc, self.build, check_out=False):
+            return self.reject(result, ERR_DESC_INVALID, desc.tag)
+        data, failed = self.mem.read(desc.table_addr, desc.tables * TABLE_ENTRY_BYTES)
+        if failed:
+            return self.reject(result, ERR_DESC, desc.tag)
+        tables = [unpack_table_entry(data[k * TABLE_ENTRY_BYTES:(k + 1) * TABLE_ENTRY_BYTES])
+                  for k in range(desc.tables)]
+        result.tables = tables
+        if not all(table_valid(t, desc) and t.fmt == FMT_FP32 for t in tables):
+            return self.reject(result, ERR_DESC_INVALID, desc.tag)
+
+        # Walk the bags table by table and collect
+        self.result = result
+        self.bursts = result.row_bursts
+        bags = [[Bag()] + [None] * desc.tables for _ in range(desc.batch)]
+        groups = [GradGroup(self.build)]
+        for t, table in enumerate(tables):
+            for sample in range(desc.batch):
+                bag, lookups = self.backward_bag(desc, table, sample, t + 1)
+                bags[sample][t + 1] = bag
+                for addr, coef in lookups:
+                    self.contribute(groups, addr, coef, sample, t + 1, desc.dim)
+        result.bags = bags
+        result.grad_groups = [group for group in groups if group.entries]
+
+        self.flush(result, desc.dim)
+        result.completion = self.backward_completion(result)
+        return result
+
+    def backward_bag(self, desc, table, sample, feature):
+        """Checks of one bag, its dY read and the (row address, coefficient) of every lookup
+        that contributes."""
+        bag = Bag()
+        width = 8 if desc.idx64 else 4
+        bits = 8 * width
+        dim = desc.dim
+        pitch = dy_pitch(dim, desc.dense_bf16)
+        dy_addr = desc.dense_addr + (sample * desc.tables + feature - 1) * pitch
+
+        # Bounds, as for a gather. A bag poisoned by its offsets has no length, and whether it
+        # reads its dY is left open
+        raw, failed = self.mem.read_items(table.offset_addr + sample * width, 2, width)
+        bounds = [signed(v, bits) for v in raw]
+        for value, bad in zip(bounds, failed):
+            if bad:
+                bag.errors.add(ERR_RD)
+            elif value < 0 or value >= OFFSET_LIMIT:
+                bag.errors.add(ERR_OFFSET)
+        if not any(failed) and bounds[1] < bounds[0]:
+            bag.errors.add(ERR_OFFSET)
+        if bag.errors:
+            self.result.optional_bursts.extend(row_bursts(dy_addr, pitch))
+            return bag, []
+        start, end = bounds
+        length = end - start
+        if length == 0:
+            return bag, []
+
+        # Lists
+        bag.positions = list(range(start, end))
+        raw, idx_failed = self.mem.read_items(table.index_addr + start * width, length, width)
+        bag.indices = [signed(v, bits) for v in raw]
+        if desc.mode == MODE_WSUM:
+            raw, wt_failed = self.mem.read_items(table.weight_addr + start * 4, length, 4)
+            bag.weights = list(bits_f32(np.array(raw, dtype=np.uint32)))
+        else:
+            wt_failed = [False] * length
+
+        # Gradient, widened exactly
+        self.bursts.extend(row_bursts(dy_addr, pitch))
+        data, dy_failed = self.mem.read(dy_addr, pitch)
+        if dy_failed:
+            bag.errors.add(ERR_RD)
+            grad = None
+        elif desc.dense_bf16:
+            grad = canonical_f32(bf16_bits_to_f32(np.frombuffer(data[:2 * dim], dtype="<u2")))
+        else:
+            grad = canonical_f32(np.frombuffer(data[:4 * dim], dtype="<f4"))
+        if grad is not None and desc.mode == MODE_MEAN:
+            grad = canonical_f32(reciprocal(length) * grad)
+
+        lookups = []
+        for k, index in enumerate(bag.indices):
+            if idx_failed[k]:
+                bag.errors.add(ERR_RD)
+                continue
+            if wt_failed[k]:
+                bag.errors.add(ERR_RD)
+            if index < 0 or index >= table.rows:
+                bag.errors.add(ERR_IDX_RANGE)
+                continue
+            if wt_failed[k] or grad is None:
+                continue
+            coef = weighted_term(bag.weights[k], grad) if desc.mode == MODE_WSUM else grad
+            lookups.append((table.base + index * 4 * dim, coef))
+        return bag, lookups
+
+    def contribute(self, groups, addr, coef, sample, feature, dim):
+        """Add one contribution to the collecting group, closing it when the row finds no room."""
+        grad = self.grad
+        words = grad_row_words(dim)
+        group = groups[-1]
+        entry = group.by_addr.get(addr)
+        if entry is not None:
+            # Read-add-write of every word of the entry. An uncorrectable word poisons the entry,
+            # because the sum is written back with fresh check bits
+            for word in range(words):
+                if grad.read_word(entry, word):
+                    entry.poison = True
+            entry.acc = canonical_f32(entry.acc + coef)
+            grad.write_words(entry, words)
+            grad.count("merged")
+            self.result.grad_merged += 1
+        else:
+            if group.open(addr, dim) is None:
+                group = GradGroup(self.build)
+                groups.append(group)
+                group.open(addr, dim)
+            entry = GradEntry(addr, group.fill, sample, feature, coef.copy())
+            group.fill += words
+            group.entries.append(entry)
+            group.by_addr[addr] = entry
+            grad.write_words(entry, words)
+        grad.count("contrib")
+        self.result.grad_contrib += 1
+
+    def flush(self, result, dim):
+        """Read, add and write every row of every group in entry order."""
+        grad = self.grad
+        size = 4 * dim
+        words = grad_row_words(dim)
+        result.grad_row_errors = []
+        for number, group in enumerate(result.grad_groups):
+            for entry in group.entries:
+                ue = entry.poison
+                flipped = bool(entry.flips)
+                for word in range(words):
+                    if grad.read_word(entry, word):
+                        ue = True
+
+                # The read of a row already poisoned in the loop may be left out
+                bursts = row_bursts(entry.addr, size)
+                (result.optional_bursts if entry.poison else result.row_bursts).extend(bursts)
+                result.grad_events += [("read", addr, beats, entry.poison) for addr, beats in bursts]
+                data, failed = self.mem.read(entry.addr, size)
+                if failed and flipped:
+                    raise ModelUndefined(f"row 0x{entry.addr:012x} fails its read and holds a flipped accumulator "
+                                         "word, so the flush may not decode it")
+                codes = ({ERR_RD} if failed else set()) | ({ERR_ECC_UE} if ue else set())
+                if codes:
+                    result.grad_row_errors.append((entry.sample, entry.feature, min(codes)))
+                    continue
+
+                # New row, written back and copied into a pinned entry
+                row = canonical_f32(np.frombuffer(data, dtype="<f4") + entry.acc)
+                out = f32_bits(row).astype("<u4").tobytes()
+                self.mem.write(entry.addr, out)
+                write_failed = any(entry.addr + k in self.mem.wr_err for k in range(0, size, BEAT_BYTES))
+                result.grad_writes.append(GradWrite(entry.addr, out, entry.sample, entry.feature, number,
+                                                    write_failed))
+                result.grad_events += [("write", addr, beats) for addr, beats in bursts]
+                grad.count("rows")
+                if self.hot.write_update(entry.addr, dim, out):
+                    result.hot_updated += 1
+            grad.count("groups")
+
+    def backward_completion(self, result):
+        """Bag and row errors, first by sample, feature and code. WR_ERR comes first only when
+        nothing else failed, at the first failing row's first contribution."""
+        desc = result.desc
+        errors = 0
+        first = None
+        poisoned = 0
+        faults = [(sample, feature, min(bag.errors))
+                  for sample, sample_bags in enumerate(result.bags)
+                  for feature, bag in enumerate(sample_bags) if feature and bag.errors]
+        for key in faults + result.grad_row_errors:
+            poisoned += 1
+            errors |= 1 << (key[2] - 1)
+            if first is None or key < first:
+                first = key
+        failing = [write for write in result.grad_writes if write.failed]
+        if failing:
+            errors |= 1 << (ERR_WR - 1)
+        if first is not None:
+            sample, feature, code = first
+            return Completion(desc.tag, errors, code, sample, sample, feature, poisoned)
+        if failing:
+            return Completion(desc.tag, errors, ERR_WR, failing[0].sample, failing[0].sample, failing[0].feature,
+                              poisoned)
+        return Completion(desc.tag, errors, 0, 0, 0, 0, poisoned)
 
     def completion(self, result):
         desc = result.desc

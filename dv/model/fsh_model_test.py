@@ -291,7 +291,7 @@ def check_descriptor_rules():
         "dim above D_MAX": {"desc": {"dim": 272}},
         "mode 3": {"desc": {"flags": 3}},
         "flags bit 7": {"desc": {"flags": 0x80}},
-        "kind 4": {"desc": {"kind": 4}},
+        "kind 5": {"desc": {"kind": 5}},
         "kind 255": {"desc": {"kind": 255}},
         "dense address unaligned": {"desc": {"dense_addr": 0x1000_0020}},
         "out address at 2^48": {"desc": {"out_addr": 1 << 48}},
@@ -1013,6 +1013,337 @@ def check_hot_ecc():
     check(hot.entries == 0 and hot.fill == 0 and hot.inject == 0 and hot.counts["lookups"] == 0, "reset leaves cache state")
 
 
+# Backward scatter-add, laid out by the generator and given exact values
+
+def slow_grad_set(addr, sets):
+    """Set bit k is the XOR of every address bit A[6 + i] with i mod log2(sets) = k."""
+    width = sets.bit_length() - 1
+    folded = 0
+    for i in range(42):
+        folded ^= ((addr >> (6 + i)) & 1) << (i % width)
+    return folded
+
+
+def backward(tables, **extra):
+    spec = {"kind": "backward", "tag": 0x66, "batch": len(tables[0].get("bags", [[0]])), "dim": 16, "tables": tables}
+    spec.update(extra)
+    return spec
+
+
+class GradImage:
+    """A case laid out by the generator, whose gradients and rows a test sets before running the
+    model on a fresh engine."""
+
+    def __init__(self, case, build=fm.BUILDS["default"], build_name="default"):
+        self.build = build
+        self.builder = gen.CaseBuilder(case, build, 1)
+        self.builder.build_name = build_name
+        self.builder.build_case()
+        self.mem = self.builder.mem
+
+    def info(self, job):
+        return self.builder.jobs[job]
+
+    def row_addr(self, job, table, index):
+        tinfo = self.info(job)["tables"][table - 1]
+        return tinfo["base"] + index * tinfo["pitch"]
+
+    def set_row(self, job, table, index, values):
+        dim = self.info(job)["dim"]
+        self.mem.write(self.row_addr(job, table, index), np.broadcast_to(np.float32(values), dim).astype("<f4").tobytes())
+
+    def row(self, job, table, index):
+        data, _ = self.mem.read(self.row_addr(job, table, index), 4 * self.info(job)["dim"])
+        return np.frombuffer(data, dtype="<f4")
+
+    def set_dy(self, job, sample, table, values):
+        info = self.info(job)
+        addr = info["dense_addr"] + (sample * len(info["tables"]) + table - 1) * info["dy_pitch"]
+        values = np.broadcast_to(np.float32(values), info["dim"])
+        if info["dy_bf16"]:
+            self.mem.write(addr, fm.f32_to_bf16_bits(values).astype("<u2").tobytes())
+        else:
+            self.mem.write(addr, values.astype("<f4").tobytes())
+
+    def run(self, injects=None):
+        self.engine = fm.Engine(self.mem, self.build)
+        results = []
+        for info, image in zip(self.builder.jobs, self.builder.desc_images):
+            self.mem.write(info["desc_addr"], image)
+            if injects and info["number"] in injects:
+                self.engine.grad.write_inject(injects[info["number"]])
+            results.append(self.engine.run_job(info["desc_addr"]))
+        return results
+
+
+def same_grad_set(skip, ref=0):
+    return {"same_grad_set_as": row(0, 1, ref), "skip": skip}
+
+
+def check_grad_set_fold():
+    section("backward set fold")
+    rng = np.random.default_rng(41)
+    addrs = [int(a) * 64 for a in rng.integers(0, 1 << 42, 4000, dtype=np.uint64)] + [0, (1 << 48) - 64]
+    for sets in (4, 8, 16, 32, 64):
+        misses = [a for a in addrs if fm.grad_set(a, sets) != slow_grad_set(a, sets)]
+        check(not misses, f"set fold of {sets} sets differs at 0x{misses[0]:x}" if misses else "")
+
+    # Seven 6-bit slices of bits 47:6, and five 5-bit slices with the last padded
+    for addr in addrs[:300]:
+        want = 0
+        for shift in range(6, 48, 6):
+            want ^= (addr >> shift) & 0x3F
+        check(fm.grad_set(addr, 64) == want, f"64-set fold of 0x{addr:x}")
+        want = 0
+        for shift in range(6, 48, 5):
+            want ^= (addr >> shift) & 0x1F & ((1 << (48 - shift)) - 1)
+        check(fm.grad_set(addr, 32) == want, f"32-set fold of 0x{addr:x}")
+    print(f"model: {len(addrs)} addresses folded for 4 to 64 sets")
+
+
+def check_grad_modes():
+    section("backward coefficients of each mode and dY format")
+
+    # Sum, FP32 gradients: row 1 takes two lookups of sample 0, row 2 one of each sample
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 2, 1], [2]]}])]})
+    for index in range(8):
+        image.set_row(0, 1, index, np.arange(16) * 0.5)
+    image.set_dy(0, 0, 1, 3.0)
+    image.set_dy(0, 1, 1, -1.25)
+    result = image.run()[0]
+    base = np.arange(16) * 0.5
+    check(np.array_equal(image.row(0, 1, 1), base + 6.0) and np.array_equal(image.row(0, 1, 2), base + 1.75)
+          and np.array_equal(image.row(0, 1, 0), base), "sum mode rows")
+    check([w.addr for w in result.grad_writes] == [image.row_addr(0, 1, 1), image.row_addr(0, 1, 2)],
+          "rows written in entry order")
+    check((result.grad_contrib, result.grad_merged, len(result.grad_groups)) == (4, 2, 1),
+          f"sum mode counts {result.grad_contrib} {result.grad_merged} {len(result.grad_groups)}")
+    check(result.completion.errors == 0 and result.completion.poisoned == 0, f"sum mode completion {result.completion}")
+
+    # Mean: c = fp32(fp32(1/3) * g), added twice into row 4, once into row 5
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[4, 5, 4]]}], mode="mean")]})
+    for index in range(8):
+        image.set_row(0, 1, index, 10.0)
+    image.set_dy(0, 0, 1, 1.0)
+    image.run()
+    third = np.float32(np.float32(1.0 / 3.0) * np.float32(1.0))
+    check(np.float32(1.0 / 3.0) == fm.reciprocal(3), "reciprocal of 3")
+    check(np.all(image.row(0, 1, 4) == np.float32(np.float32(10.0) + np.float32(third + third))),
+          "mean mode row of two lookups")
+    check(np.all(image.row(0, 1, 5) == np.float32(np.float32(10.0) + third)), "mean mode row of one lookup")
+
+    # Weighted, BF16 gradients: 1.5 widened exactly, weights 0.5 and -2
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[3, 6]], "weights": [0.5, -2.0]}], mode="wsum",
+                                         dy_bf16=True)]})
+    image.set_row(0, 1, 3, 1.0)
+    image.set_row(0, 1, 6, 1.0)
+    image.set_dy(0, 0, 1, 1.5)
+    image.run()
+    check(np.all(image.row(0, 1, 3) == 1.75) and np.all(image.row(0, 1, 6) == -2.0), "weighted mode with BF16 dY")
+
+    # A BF16 gradient is widened exactly, its low half never rounds
+    info = image.info(0)
+    image.mem.write(info["dense_addr"], np.full(16, 0x3F81, dtype="<u2").tobytes())
+    image.set_row(0, 1, 3, 0.0)
+    image.set_row(0, 1, 6, 0.0)
+    image.run()
+    check(np.all(fm.f32_bits(image.row(0, 1, 3)) == fm.f32_bits(np.float32(0.5) * fm.bf16_bits_to_f32(0x3F81))),
+          "BF16 gradient widened exactly")
+
+    # NaN gradient and NaN row become the canonical NaN
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1], [2]]}])]})
+    image.mem.write(image.info(0)["dense_addr"], np.full(16, 0xFFA00001, dtype="<u4").tobytes())
+    image.mem.write(image.row_addr(0, 1, 2), np.full(16, 0x7F800001, dtype="<u4").tobytes())
+    image.run()
+    check(np.all(fm.f32_bits(image.row(0, 1, 1)) == fm.FP32_QNAN), "NaN gradient gives the canonical NaN")
+    check(np.all(fm.f32_bits(image.row(0, 1, 2)) == fm.FP32_QNAN), "NaN row gives the canonical NaN")
+
+    # Empty bags read no dY and contribute nothing, in mean mode as in the others
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[], [1], []]}], mode="mean")]})
+    result = image.run()[0]
+    check(len(result.row_bursts) == 2 and result.grad_contrib == 1, f"empty bags: {result.row_bursts}")
+
+    # Two tables with the same rows share entries, because the key is the address
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1]]}, {"same_as": 1, "bags": [[1]]}])]})
+    image.set_row(0, 1, 1, 0.0)
+    image.set_dy(0, 0, 1, 1.0)
+    image.set_dy(0, 0, 2, 2.0)
+    result = image.run()[0]
+    check(np.all(image.row(0, 1, 1) == 3.0) and len(result.grad_writes) == 1 and result.grad_merged == 1,
+          "tables of the same rows share an entry")
+
+    # dY of sample s and table t at dY + (s * T + t - 1) * pitch, BF16 pitch rounded to 64 bytes
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[0], [1]]}, {"rows": 8, "bags": [[2], [3]]}],
+                                         dim=48, dy_bf16=True)]})
+    result = image.run()[0]
+    dy = image.info(0)["dense_addr"]
+    check([addr - dy for addr, _ in result.row_bursts[:4]] == [0, 256, 128, 384] and result.row_bursts[0][1] == 2,
+          f"dY addresses {result.row_bursts[:4]}")
+
+
+def check_grad_groups():
+    section("backward groups: set and word closes, entry order, repeats")
+    mid = fm.BUILDS["mid"]
+
+    # Three rows of one set close the group of two ways; row A opens again in the next group
+    bags = [[0, same_grad_set(0), same_grad_set(1), 0]]
+    image = GradImage({"jobs": [backward([{"rows": 512, "bags": bags}])]}, mid, "mid")
+    for index in range(512):
+        image.set_row(0, 1, index, 1.0)
+    image.set_dy(0, 0, 1, 2.0 ** -24)
+    result = image.run()[0]
+    a, b, c = [image.row_addr(0, 1, i) for i in image.builder.jobs[0]["tables"][0]["indices"][:3]]
+    check(fm.grad_set(a, 8) == fm.grad_set(b, 8) == fm.grad_set(c, 8), "rows drawn into one set")
+    check([[e.addr for e in g.entries] for g in result.grad_groups] == [[a, b], [c, a]],
+          f"groups closed by a full set: {[[hex(e.addr) for e in g.entries] for g in result.grad_groups]}")
+
+    # The review case: fp32(fp32(1 + 2^-24) + 2^-24) stays 1.0, where adding into the closed
+    # group would give fp32(1 + 2^-23)
+    check(np.all(image.row(0, 1, 0) == 1.0), f"row in two groups: {image.row(0, 1, 0)[0]!r}")
+    check([w.addr for w in result.grad_writes] == [a, b, c, a], "write order of two groups")
+    check(result.grad_merged == 0 and result.grad_contrib == 4, "no merge across a close")
+
+    # Rows of 4 words in 33 different sets: the 128 words are full after 32 rows
+    image = GradImage({"jobs": [backward([{"rows": 512, "bags": [[0]]}], dim=256)]})
+    chosen = {}
+    for index in range(512):
+        chosen.setdefault(slow_grad_set(image.row_addr(0, 1, index), 64), index)
+    rows = list(chosen.values())[:33]
+    image = GradImage({"jobs": [backward([{"rows": 512, "bags": [rows]}], dim=256)]})
+    result = image.run()[0]
+    check([len(g.entries) for g in result.grad_groups] == [32, 1], "group closed by full words")
+
+    # Lowest free way, and no room once both ways of the set hold an entry
+    group = fm.GradGroup(mid)
+    check([group.open(64 * k, 16) for k in (0, 9, 18)] == [0, 1, None], "ways 0 and 1, then no room")
+
+    # A row repeated back to back and three lookups apart merges; counted once per merge
+    image = GradImage({"jobs": [backward([{"rows": 16, "bags": [[5, 5, 1, 2, 3, 5]]}])]})
+    result = image.run()[0]
+    check(result.grad_merged == 2 and len(result.grad_writes) == 4, "repeats back to back and three apart")
+
+
+def check_grad_errors():
+    section("backward errors and completion entry")
+
+    # dY read error: the bag contributes nothing, the other bags do
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 2], [3]]}],
+                                         errors=[{"kind": "dy", "sample": 0, "table": 1}])]})
+    result = image.run()[0]
+    expect_completion("dY read error", result.completion, fm.ERR_RD, sample=0, feature=1, poisoned=1,
+                      errors=1 << 4, tag=0x66)
+    check([w.addr for w in result.grad_writes] == [image.row_addr(0, 1, 3)], "only the clean bag is written")
+
+    # Destination row read error: the row is not written, at its first contribution
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1], [2, 4]]}, {"same_as": 1, "bags": [[4], [5]]}],
+                                         errors=[{"kind": "row", "table": 1, "row": 4, "beat": 0}])]})
+    result = image.run()[0]
+    expect_completion("row read error", result.completion, fm.ERR_RD, sample=1, feature=1, poisoned=1)
+    check(len(result.grad_writes) == 3, "three rows written around the failed one")
+
+    # Index out of range: the other lookups of the bag contribute
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 8, 2]]}])]})
+    result = image.run()[0]
+    expect_completion("index out of range", result.completion, fm.ERR_IDX_RANGE, feature=1, poisoned=1)
+    check(result.grad_contrib == 2 and len(result.grad_writes) == 2, "other lookups contribute")
+
+    # First error by sample before feature, although the walk takes table 1 first
+    tables = [{"rows": 8, "bags": [[1], [9]]}, {"rows": 8, "bags": [[9], [1]]}]
+    result = GradImage({"jobs": [backward(tables)]}).run()[0]
+    expect_completion("lowest sample first", result.completion, fm.ERR_IDX_RANGE, sample=0, feature=2, poisoned=2)
+
+    # Lowest code of a bag: an out-of-range index in the first beat of the list and a failed
+    # read of the second beat
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[9] + [1] * 15 + [2]]}],
+                                         errors=[{"kind": "index", "table": 1, "pos": 16}])]})
+    expect_completion("lowest code of a bag", image.run()[0].completion, fm.ERR_IDX_RANGE, feature=1, poisoned=1,
+                      errors=1 << 3)
+
+    # Offset error: no contribution and no dY read required
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1], [2]], "offsets": [0, 2, 1]}])]})
+    result = image.run()[0]
+    expect_completion("offset error", result.completion, fm.ERR_OFFSET, sample=1, feature=1, poisoned=1)
+    check(len(result.optional_bursts) == 1, f"dY read of an offset-poisoned bag is optional: {result.optional_bursts}")
+
+    # Write error alone: at the first failing row's first contribution, not counted as poisoned
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1], [3, 2]]}],
+                                         errors=[{"kind": "row_write", "table": 1, "row": 2}])]})
+    result = image.run()[0]
+    expect_completion("write error alone", result.completion, fm.ERR_WR, sample=1, feature=1, poisoned=0,
+                      errors=1 << 6)
+
+    # Write error behind a bag error
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 9], [2]]}],
+                                         errors=[{"kind": "row_write", "table": 1, "row": 2}])]})
+    expect_completion("write error behind another error", image.run()[0].completion, fm.ERR_IDX_RANGE, feature=1,
+                      poisoned=1, errors=(1 << 3) | (1 << 6))
+
+    # Rejections: a table not FP32, the out address ignored, kind 5 rejected
+    got = GradImage({"jobs": [backward([{"rows": 8, "format": "bf16", "bags": [[1]]}])]}).run()[0].completion
+    expect_completion("BF16 destination table", got, fm.ERR_DESC_INVALID, errors=2, tag=0x66)
+    got = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1]]}], desc={"out_addr": 0x44})]}).run()[0].completion
+    expect_completion("out address ignored", got, 0, errors=0)
+    got = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1]]}], desc={"dense_addr": 0x1000_0020})]}).run()[0]
+    expect_completion("dY address unaligned", got.completion, fm.ERR_DESC_INVALID, errors=2)
+    got = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1]]}], desc={"kind": 5})]}).run()[0].completion
+    expect_completion("kind 5", got, fm.ERR_DESC_INVALID, errors=2)
+    got = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1]], "entry": {"weight_addr": 0x44}}])]}).run()[0]
+    expect_completion("weight address ignored in sum mode", got.completion, 0, errors=0)
+
+
+def check_grad_ecc():
+    section("backward accumulator ECC and injection")
+    value = gen.grad_inject_value
+
+    # Two bits in the first entry's word, hit again before the flush: poisoned in the loop
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 2, 1]]}])]})
+    result = image.run({0: value({"bits": [3, 40], "codeword": 2})})[0]
+    grad = image.engine.grad
+    expect_completion("two bits hit again", result.completion, fm.ERR_ECC_UE, feature=1, poisoned=1, errors=1 << 5)
+    check(grad.counts["uncorrected"] == 1 and grad.counts["corrected"] == 0 and not grad.inject & fm.GRAD_INJECT_ARM,
+          f"two bits hit again: counters {grad.counts}")
+    check(len(result.optional_bursts) == 1 and len(result.grad_writes) == 1, "poisoned row read optional, not written")
+
+    # Two bits in a word not hit again: found at the flush
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 2, 2]]}])]})
+    result = image.run({0: value({"bits": [70, 71], "codeword": 31})})[0]
+    expect_completion("two bits at the flush", result.completion, fm.ERR_ECC_UE, feature=1, poisoned=1)
+    check(image.engine.grad.counts["uncorrected"] == 1 and len(result.optional_bursts) == 0, "flush double error")
+
+    # One bit: corrected once, in the loop or at the flush, and the rows are written
+    for bags in ([[1, 1]], [[1, 2]]):
+        image = GradImage({"jobs": [backward([{"rows": 8, "bags": bags}])]})
+        result = image.run({0: value({"bits": [9], "codeword": 5})})[0]
+        check(image.engine.grad.counts["corrected"] == 1 and result.completion.errors == 0
+              and len(result.grad_writes) == len(set(bags[0])), f"single flip with bags {bags}")
+
+    # Injection left armed by a job without contributions
+    image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[]]}]), backward([{"rows": 8, "bags": [[3, 3]]}])]})
+    results = image.run({0: value({"bits": [1, 2]})})
+    check(results[1].completion.code == fm.ERR_ECC_UE and image.engine.grad.counts["uncorrected"] == 1,
+          "armed flip carried to the next job's first word")
+
+    # Clean runs at every D count nothing
+    for dim in range(16, 257, 16):
+        image = GradImage({"jobs": [backward([{"rows": 8, "bags": [[1, 2, 1, 3]]}], dim=dim)]})
+        image.run()
+        check(image.engine.grad.counts["corrected"] == image.engine.grad.counts["uncorrected"] == 0, f"D {dim} clean")
+
+
+def check_grad_cache():
+    section("backward write-update of pinned rows")
+    gather = {"tag": 0x88, "batch": 1, "dim": 32, "hot": True, "tables": [{"rows_of": {"job": 0, "table": 1},
+                                                                          "bags": [[1, 2, 3]]}]}
+    case = {"jobs": [backward([{"rows": 8, "bags": [[1, 2]]}], dim=32),
+                     pin_job([row(0, 1, 1), row(0, 1, 3), {"job": 0, "table": 1, "row": 2, "set_dim": 16}]),
+                     backward([{"rows_of": {"job": 0, "table": 1}, "bags": [[1, 2, 3]]}], dim=32), gather]}
+    builder, results = gen.run_case(case, fm.BUILDS["default"], 1)
+    hot = builder.engine.hot
+    check(results[2].hot_updated == 2 and hot.counts["updated"] == 2, f"updates {results[2].hot_updated}")
+    check(len(results[3].hot_hits) == 2 and results[3].stale_hits == 0, "gather hits the updated rows")
+    check(len([b for b in results[3].row_bursts if b[1] > 0]) == 2, f"one missed row burst {results[3].row_bursts}")
+
+
 def check_generator(out_dir):
     section("generator files")
     case_dir = os.path.join(out_dir, "random_small")
@@ -1117,6 +1448,12 @@ def main():
         check_hot_pin_rules()
         check_hot_lookups()
         check_hot_ecc()
+        check_grad_set_fold()
+        check_grad_modes()
+        check_grad_groups()
+        check_grad_errors()
+        check_grad_ecc()
+        check_grad_cache()
         check_generator(args.out)
         check_directed_cases(args.out)
         check_onnx(hand_jobs)
