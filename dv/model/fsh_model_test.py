@@ -1410,6 +1410,32 @@ def check_onnx(hand_jobs):
     check(len(results[1].hot_hits) == 4 and results[2].stale_hits == 2 and checked == 1 and misses == 0,
           f"onnxruntime cross-check of cache jobs: {checked} jobs, {misses} misses")
 
+    # Backward jobs of every mode and both dY formats, with groups closed on the mid build and a
+    # gather that reads the rows they wrote
+    mid = fm.BUILDS["mid"]
+    hot_rows = [[int(i) for i in np.random.default_rng(7).integers(0, 12, 20)] for _ in range(4)]
+    jobs = [
+        backward([{"rows": 40, "bags": hot_rows}, {"same_as": 1, "bags": [[1, 2], [], [3] * 5, [39]]}], dim=64),
+        backward([{"rows_of": {"job": 0, "table": 1}, "bags": [[k % 40 for k in range(30)]] * 3}], dim=64,
+                 mode="mean", dy_bf16=True),
+        backward([{"rows": 300, "bags": [[int(i) for i in np.random.default_rng(8).integers(0, 300, 60)]] * 2}],
+                 dim=128, mode="wsum"),
+        {"tag": 0x99, "batch": 1, "dim": 64, "tables": [{"rows_of": {"job": 0, "table": 1}, "bags": [[1, 2, 3]]}]},
+    ]
+    builder, results = gen.run_case({"jobs": jobs}, mid, 9, "mid")
+    check(sum(len(r.grad_groups) for r in results[:3]) > 3, "backward cross-check closes groups")
+    checked, misses = onnx_check.check_results(builder.mem, results)
+    check(checked == 4 and misses == 0, f"onnxruntime cross-check of backward jobs: {checked} jobs, {misses} misses")
+
+    # The tolerance must still see a wrong row element
+    result = results[2]
+    write = result.grad_writes[-1]
+    values = np.frombuffer(write.data, dtype="<f4").copy()
+    values[7] = values[7] * np.float32(1.001) + np.float32(1e-3)
+    write.data = values.astype("<f4").tobytes()
+    misses, _ = onnx_check.check_backward(builder.mem, result, log=lambda _: None)
+    check(misses > 0, "onnxruntime cross-check misses a wrong backward row")
+
     # Check the jobs with FP8 tables, which the graph widens with its own Cast
     for image, result in hand_jobs:
         checked, misses = onnx_check.check_results(image.mem, [result])

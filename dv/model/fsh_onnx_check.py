@@ -212,6 +212,107 @@ def check_job(mem, result, log=print):
     return misses
 
 
+# Backward jobs: a one-step ScatterND with reduction "add" of every lookup's coefficient onto the
+# destination rows. onnxruntime adds the contributions to G one by one, where the engine sums
+# each group first and adds the sum, so the two differ by rounding. Each of the k additions of a
+# row element rounds once in either order, by at most 2^-24 of the sum of magnitudes, and the
+# mean coefficient fp32(fp32(1/L) * g) differs from g / L by at most 2^-23 of itself, which gives
+# (2k + 4) x 2^-24 of the magnitude sum, with the same number of smallest subnormals on top.
+GRAD_REL_TOL = 2.0 ** -24
+SMALLEST_SUBNORMAL = 2.0 ** -149
+
+
+def backward_graph(mem, result):
+    """Graph of the new rows, their magnitude sums and contribution counts, and the row addresses."""
+    desc = result.desc
+    dim = desc.dim
+    pitch = fm.dy_pitch(dim, desc.dense_bf16)
+    vectors = desc.batch * desc.tables
+    data, _ = mem.read(desc.dense_addr, vectors * pitch)
+    raw = np.frombuffer(data, dtype=np.uint8).reshape(vectors, pitch)
+    graph = GraphBuilder()
+    if desc.dense_bf16:
+        codes = graph.raw_const(raw[:, :2 * dim].copy().view("<u2"), TensorProto.BFLOAT16, "dy")
+        dy = graph.node("Cast", [codes], "dy_f32", to=TensorProto.FLOAT)
+    else:
+        dy = graph.const(raw[:, :4 * dim].copy().view("<f4").astype(np.float32), "dy")
+
+    # Every lookup that contributes, named by its gradient vector, row and scale
+    rows = {}
+    dy_index, positions, scales, divisors = [], [], [], []
+    for t, table in enumerate(result.tables):
+        for sample in range(desc.batch):
+            bag = result.bags[sample][t + 1]
+            for k, index in enumerate(bag.indices):
+                addr = table.base + index * 4 * dim
+                positions.append(rows.setdefault(addr, len(rows)))
+                dy_index.append(sample * desc.tables + t)
+                scales.append(bag.weights[k] if desc.mode == fm.MODE_WSUM else np.float32(1.0))
+                divisors.append(len(bag.indices) if desc.mode == fm.MODE_MEAN else 1)
+    if not rows:
+        return None, []
+    addrs = sorted(rows, key=rows.get)
+    before = np.stack([np.frombuffer(mem.read(addr, 4 * dim)[0], dtype="<f4") for addr in addrs]).astype(np.float32)
+
+    gathered = graph.node("Gather", [dy, graph.const(np.array(dy_index, dtype=np.int64), "dy_idx")], "g", axis=0)
+    updates = graph.node("Mul", [gathered, graph.const(np.array(scales, dtype=np.float32).reshape(-1, 1), "w")], "wg")
+    updates = graph.node("Div", [updates, graph.const(np.array(divisors, dtype=np.float32).reshape(-1, 1), "len")], "c")
+    where = graph.const(np.array(positions, dtype=np.int64).reshape(-1, 1), "pos")
+    table_name = graph.const(before, "rows")
+    new_rows = graph.node("ScatterND", [table_name, where, updates], "new", reduction="add")
+    magnitude = graph.node("ScatterND", [graph.node("Abs", [table_name], "abs_rows"), where,
+                                         graph.node("Abs", [updates], "abs_c")], "mag", reduction="add")
+    ones = graph.const(np.ones((len(positions), dim), dtype=np.float32), "one")
+    counts = graph.node("ScatterND", [graph.const(np.zeros_like(before), "zero"), where, ones], "count",
+                        reduction="add")
+    outputs = [new_rows, magnitude, counts]
+    value_infos = [helper.make_tensor_value_info(o, TensorProto.FLOAT, [len(addrs), dim]) for o in outputs]
+    model = helper.make_model(
+        helper.make_graph(graph.nodes, "fsh_backward", [], value_infos, initializer=graph.inits),
+        opset_imports=[helper.make_opsetid("", 19)],
+    )
+    model.ir_version = 9
+    onnx.checker.check_model(model)
+    return model, addrs
+
+
+def check_backward(mem, result, log=print):
+    """Compare the rows a clean backward job leaves, from the memory before it; returns the number
+    of misses and of elements left out because their magnitude sum is not finite."""
+    desc = result.desc
+    model, addrs = backward_graph(mem, result)
+    if model is None:
+        return 0, 0
+    options = ort.SessionOptions()
+    options.log_severity_level = 3
+    session = ort.InferenceSession(model.SerializeToString(), options, providers=["CPUExecutionProvider"])
+    new_rows, magnitude, counts = session.run(None, {})
+    final = {write.addr: np.frombuffer(write.data, dtype="<f4") for write in result.grad_writes}
+    misses = 0
+    skipped = 0
+    with np.errstate(all="ignore"):
+        for k, addr in enumerate(addrs):
+            got = final.get(addr)
+            if got is None:
+                log(f"onnx: job tag 0x{desc.tag:08x} row 0x{addr:012x} not written by the model")
+                misses += 1
+                continue
+            finite = np.isfinite(magnitude[k])
+            skipped += int(np.sum(~finite))
+            tol = (2 * counts[k] + 4) * (GRAD_REL_TOL * magnitude[k] + SMALLEST_SUBNORMAL)
+            bad = np.flatnonzero(finite & ~(np.abs(got - new_rows[k]) <= tol))
+            for e in bad[:4]:
+                log(f"onnx: job tag 0x{desc.tag:08x} row 0x{addr:012x} element {e}: model {got[e]!r} "
+                    f"onnxruntime {new_rows[k][e]!r} tolerance {tol[e]!r}")
+            misses += len(bad)
+    return misses, skipped
+
+
+def apply_writes(mem, result):
+    for write in result.grad_writes:
+        mem.write(write.addr, write.data)
+
+
 def clean(result):
     """A gather job without errors and with finite values. A job whose cache hits read a copy
     that memory no longer holds is left out, because the graph reads memory."""
@@ -221,9 +322,28 @@ def clean(result):
 
 
 def check_results(mem, results, log=print):
+    """Check every clean job. The memory is the image before the first job, and the rows that
+    backward jobs write are carried into a copy of it in ring order."""
     checked = 0
     misses = 0
+    if any(r.grad_writes for r in results):
+        copy = fm.Memory()
+        copy.beats = {beat: bytearray(data) for beat, data in mem.beats.items()}
+        mem = copy
     for k, result in enumerate(results):
+        if result.kind == fm.KIND_BACKWARD and not result.rejected:
+            if result.completion.errors:
+                log(f"onnx: backward job {k} skipped (errors 0x{result.completion.errors:02x})")
+            else:
+                job_misses, skipped = check_backward(mem, result, log)
+                desc = result.desc
+                log(f"onnx: backward job {k} B {desc.batch} T {desc.tables} D {desc.dim} mode {desc.mode}: "
+                    f"{'match' if job_misses == 0 else f'{job_misses} misses'}, {len(result.grad_writes)} rows, "
+                    f"{skipped} elements of infinite magnitude left out")
+                checked += 1
+                misses += job_misses
+            apply_writes(mem, result)
+            continue
         if not clean(result):
             log(f"onnx: job {k} skipped (pin or unpin, rejected, poisoned, not finite or stale cache hits)")
             continue
