@@ -1516,7 +1516,7 @@ def scenario_summary(case):
     return ", ".join(parts)
 
 
-def random_case(seed, build, jobs, budget, scenarios=False):
+def random_case(seed, build, jobs, budget, scenarios=False, backward=False):
     rng = np.random.default_rng(seed + 1000003)
     case = {"description": f"random jobs from seed {seed}", "jobs": []}
     case["base"] = int(rng.choice(RANDOM_BASES))
@@ -1562,7 +1562,174 @@ def random_case(seed, build, jobs, budget, scenarios=False):
     if plan:
         add_scenarios(case, plan, seed, build)
     add_hot_jobs(case, seed, hot_slots(seed, count, plan))
+    if backward:
+        case["description"] += " with backward jobs"
+        add_backward_jobs(case, seed, build)
     return case
+
+
+# Backward jobs between the jobs of a random case
+BACKWARD_JOB_RATE = 0.5
+BACKWARD_RING_RATE = 0.35
+BACKWARD_SHARE_RATE = 0.5
+BACKWARD_FAULT_RATE = 0.3
+BACKWARD_INJECT_RATE = 0.15
+BACKWARD_FAULTS = {"dy": 3, "row": 3, "row_write": 2, "index_range": 2, "offset_order": 1, "index": 1, "weight": 1,
+                   "format": 1}
+BACKWARD_LOOKUPS = 320
+
+
+def renumber_jobs(value, position):
+    """Move every job reference at or past a position one job on, for a job put in there."""
+    if isinstance(value, list):
+        for item in value:
+            renumber_jobs(item, position)
+    elif isinstance(value, dict):
+        if "job" in value and "table" in value and isinstance(value["job"], int) and value["job"] >= position:
+            value["job"] += 1
+        for item in value.values():
+            renumber_jobs(item, position)
+
+
+def insert_job(case, position, job):
+    renumber_jobs(case["jobs"], position)
+    case["jobs"].insert(position, job)
+
+
+def fp32_tables(case, before):
+    """(job, table, rows, D) of the FP32 gather tables with rows of their own, in jobs before a
+    position."""
+    found = []
+    for number, job in enumerate(case["jobs"][:before]):
+        if job.get("kind", "gather") != "gather":
+            continue
+        for t, tspec in enumerate(job["tables"]):
+            if tspec.get("format") == "fp32" and "rows" in tspec and "same_as" not in tspec \
+                    and "entry" not in tspec and "desc" not in job:
+                found.append((number, t + 1, tspec["rows"], job["dim"]))
+    return found
+
+
+def backward_bags(rng, batch, rows, number, table, lookups):
+    """Bags that draw from a few hot rows, from rows of one grad set and from the whole table."""
+    hot = [int(i) for i in rng.integers(0, rows, int(rng.integers(1, 17)))]
+    fill = rng.random() < 0.4
+    ref = hot[0]
+    bags = []
+    for _ in range(batch):
+        length = int(rng.integers(0, max(1, 2 * lookups // batch) + 1)) if rng.random() > 0.08 else 0
+        bag = []
+        for _ in range(length):
+            roll = rng.random()
+            if roll < 0.45:
+                bag.append(hot[int(rng.integers(0, len(hot)))])
+            elif roll < 0.6 and fill:
+                bag.append({"same_grad_set_as": {"job": number, "table": table, "row": ref},
+                            "skip": int(rng.integers(0, 6)), "fallback": ref})
+            else:
+                bag.append(int(rng.integers(0, rows)))
+        bags.append(bag)
+    return bags
+
+
+def random_backward(rng, build, case, number, shared=None):
+    """A backward job at a job number, on its own tables or on the rows of an earlier gather."""
+    choices = fp32_tables(case, number)
+    if shared is None and choices and rng.random() < BACKWARD_SHARE_RATE:
+        shared = choices[int(rng.integers(0, len(choices)))]
+    dim = shared[3] if shared else pick_dim(rng, build)
+    tables = int(rng.integers(1, min(4, build.f_max - 1) + 1))
+    batch = int(rng.integers(1, 9))
+    mode = str(rng.choice(RANDOM_MODES))
+    job = {"kind": "backward", "tag": int(rng.integers(0, 1 << 32)), "batch": batch, "dim": dim, "mode": mode,
+           "idx64": bool(rng.random() < 0.5), "dy_bf16": bool(rng.random() < 0.5),
+           "values": str(rng.choice(["normal", "edge", "int"], p=[0.5, 0.35, 0.15])), "tables": []}
+    lookups = max(4, BACKWARD_LOOKUPS * 64 // max(dim, 64) // tables)
+    for t in range(tables):
+        if shared and (t == 0 or rng.random() < 0.5):
+            tspec = {"rows_of": {"job": shared[0], "table": shared[1]}}
+            rows = shared[2]
+        elif t and rng.random() < 0.3:
+            tspec = {"same_as": int(rng.integers(1, t + 1))}
+            rows = job["tables"][tspec["same_as"] - 1]["rows_count"]
+        else:
+            rows = int(rng.integers(2, 513))
+            tspec = {"rows": rows}
+        tspec["bags"] = backward_bags(rng, batch, rows, number, t + 1, lookups)
+        tspec["rows_count"] = rows
+        job["tables"].append(tspec)
+
+    # Faults, and now and then a flip into the first accumulator word
+    faulty = rng.random() < BACKWARD_FAULT_RATE
+    if faulty:
+        add_backward_fault(rng, job, str(rng.choice(list(BACKWARD_FAULTS),
+                                                    p=np.array(list(BACKWARD_FAULTS.values())) / sum(BACKWARD_FAULTS.values()))))
+    elif rng.random() < BACKWARD_INJECT_RATE:
+        bits = sorted(int(b) for b in rng.choice(72, 1 if rng.random() < 0.5 else 2, replace=False))
+        job["grad_inject"] = {"bits": bits, "codeword": int(rng.integers(0, 32))}
+    for tspec in job["tables"]:
+        del tspec["rows_count"]
+    return job
+
+
+def add_backward_fault(rng, job, name):
+    tables = job["tables"]
+    resp = str(rng.choice(["slverr", "decerr"]))
+    filled = [(t, s) for t, tspec in enumerate(tables) for s, bag in enumerate(tspec["bags"]) if bag]
+    errors = job.setdefault("errors", [])
+    if name == "format":
+        tables[int(rng.integers(0, len(tables)))]["entry"] = {"format": int(rng.integers(1, 7))}
+        return
+    if not filled:
+        return
+    t, sample = filled[int(rng.integers(0, len(filled)))]
+    bag = tables[t]["bags"][sample]
+    pos = int(rng.integers(0, len(bag)))
+    if name == "dy":
+        errors.append({"kind": "dy", "sample": sample, "table": t + 1, "resp": resp})
+    elif name in ("row", "row_write") and isinstance(bag[pos], int):
+        item = {"kind": name, "table": t + 1, "row": bag[pos], "resp": resp}
+        if job["dim"] > 16 and rng.random() < 0.5:
+            item["beat"] = int(rng.integers(0, job["dim"] // 16))
+        errors.append(item)
+    elif name == "index_range":
+        bag[pos] = 100000 + int(rng.integers(0, 1000)) if rng.random() < 0.5 else -1
+    elif name == "offset_order" and len(job["tables"][t]["bags"]) > 1:
+        offsets = offsets_of(tables[t])
+        entry = int(rng.integers(1, len(offsets) - 1)) if len(offsets) > 2 else 1
+        offsets = list(offsets)
+        offsets[entry] = offsets[-1] + 1
+        tables[t]["offsets"] = offsets
+    elif name in ("index", "weight") and (name == "index" or job["mode"] == "wsum"):
+        errors.append({"kind": name, "table": t + 1, "pos": sum(len(b) for b in tables[t]["bags"][:sample]) + pos,
+                       "resp": resp})
+
+
+def add_backward_jobs(case, seed, build):
+    """Put backward jobs between the jobs of a random case, and now and then a ring of gather,
+    pin, backward, gather, unpin and backward on the rows of one FP32 gather table."""
+    rng = np.random.default_rng(seed + 6000011)
+    count = len(case["jobs"])
+    for position in sorted(int(p) for p in rng.integers(0, count + 1, int(rng.integers(1, 4)))):
+        position += len(case["jobs"]) - count
+        if rng.random() < BACKWARD_JOB_RATE or position == len(case["jobs"]):
+            insert_job(case, position, random_backward(rng, build, case, position))
+    choices = fp32_tables(case, len(case["jobs"]))
+    if choices and rng.random() < BACKWARD_RING_RATE:
+        number, table, rows, dim = choices[int(rng.integers(0, len(choices)))]
+        shared = (number, table, rows, dim)
+        pinned = [{"job": number, "table": table, "row": int(i)} for i in rng.integers(0, rows, int(rng.integers(1, 9)))]
+        looked_up = [[entry["row"] for entry in pinned] + [int(i) for i in rng.integers(0, rows, 3)]]
+        position = number + 1
+        ring = [{"kind": "pin", "tag": int(rng.integers(0, 1 << 32)), "entries": pinned},
+                random_backward(rng, build, case, position + 1, shared),
+                {"tag": int(rng.integers(0, 1 << 32)), "batch": 1, "dim": dim, "hot": True,
+                 "tables": [{"rows_of": {"job": number, "table": table}, "bags": looked_up}]},
+                {"kind": "unpin", "tag": int(rng.integers(0, 1 << 32)), "entries": [dict(e) for e in pinned]},
+                random_backward(rng, build, case, position + 4, shared)]
+        for k, job in enumerate(ring):
+            insert_job(case, position + k, job)
+    case["allow_unchecked_reads"] = True
 
 
 # Case intent
@@ -1981,6 +2148,7 @@ def main(argv=None):
     parser.add_argument("--scenarios", action="store_true",
                         help="let a random case also wrap the ring, set STOP, fill the completion queue, "
                              "inject stray responses and flip scratchpad bits")
+    parser.add_argument("--backward", action="store_true", help="put backward jobs among the jobs of a random case")
     parser.add_argument("--build", choices=sorted(fm.BUILDS), default="default")
     # Take build overrides from FSH_GEN_IDS_PER_PORT and the like, so that the make targets that call the
     # generator can run a build whose parameters differ from the named one
@@ -2002,7 +2170,7 @@ def main(argv=None):
             sys.exit(1)
     elif args.random is not None:
         seed = args.random
-        case = random_case(seed, build, args.jobs, args.budget_beats, args.scenarios)
+        case = random_case(seed, build, args.jobs, args.budget_beats, args.scenarios, args.backward)
     else:
         parser.error("give --case or --random")
 
