@@ -131,6 +131,7 @@ module tb_axi_rd_mem
       end else begin
         int job;
         record_burst(addr, int'(arlen) + 1);
+        grad_check_read(addr, int'(arlen) + 1, ar_wait_start, PORT);
         job = row_job_of(addr);
         if (job >= 0) begin
           if (!job_first_row_cycle.exists(job)) job_first_row_cycle[job] = tb_cycle;

@@ -40,6 +40,7 @@ module tb_axi_wr_mem
     bit [6:0]    id;
     bit [1:0]    resp;
     longint      due;
+    int          grad_row;
   } b_t;
 
   // Longest wait for an owed stray response, in cycles with a write open
@@ -77,11 +78,15 @@ module tb_axi_wr_mem
     return 0;
   endfunction
 
-  // Store one burst and queue its response
+  // Store one burst and queue its response. A burst outside every gather output area is a row
+  // of a backward job, which goes into the memory image, so later reads see it.
   function automatic void complete_burst();
     aw_t aw;
     b_t  b;
     int  count;
+    bit  grad;
+    bit  strobes_full;
+    beat_t row_beats[$];
     aw = addresses.pop_front();
     count = burst_beats_ready();
     if (count != int'(aw.len) + 1)
@@ -91,20 +96,32 @@ module tb_axi_wr_mem
     b.beats = count;
     b.id    = aw.id;
     b.resp  = 2'b00;
+    b.grad_row = -1;
+    grad = job_of(aw.addr) < 0;
+    strobes_full = 1'b1;
     for (int k = 0; k < count; k++) begin
       w_t w;
       addr_t addr;
       beat_t merged;
       w = beats.pop_front();
       addr = aw.addr + addr_t'(k) * BEAT_BYTES;
+      if (wr_resp.exists(addr) && b.resp == 2'b00) b.resp = wr_resp[addr];
+      if (grad) begin
+        merged = mem_image.exists(addr) ? mem_image[addr] : '0;
+        for (int i = 0; i < BEAT_BYTES; i++) if (w.strb[i]) merged[8*i+:8] = w.data[8*i+:8];
+        row_beats.push_back(merged);
+        strobes_full &= &w.strb;
+        continue;
+      end
       merged = written_image.exists(addr) ? written_image[addr] : '0;
       for (int i = 0; i < BEAT_BYTES; i++) if (w.strb[i]) merged[8*i+:8] = w.data[8*i+:8];
       written_image[addr] = merged;
       written_count[addr] = written_count.exists(addr) ? written_count[addr] + 1 : 1;
       written_cycle[addr] = tb_cycle;
-      if (wr_resp.exists(addr) && b.resp == 2'b00) b.resp = wr_resp[addr];
     end
-    b.due = cycle + longint'($urandom_range(wr_b_max, wr_b_min));
+    if (grad) b.grad_row = grad_write_burst(aw.addr, row_beats, strobes_full);
+    b.due = cycle + longint'((grad && grad_b_delay != 0) ? grad_b_delay :
+                             $urandom_range(wr_b_max, wr_b_min));
     if (b.due < last_due) b.due = last_due;
     last_due = b.due;
     responses.push_back(b);
@@ -143,7 +160,9 @@ module tb_axi_wr_mem
         b = responses.pop_front();
         outstanding--;
         job = job_of(b.addr);
-        if (job >= 0) begin
+        if (b.grad_row >= 0) begin
+          grad_write_response(b.grad_row, b.beats);
+        end else if (job >= 0) begin
           job_last_b_cycle[job] = tb_cycle;
           job_b_beats[job] = job_b_beats.exists(job) ? job_b_beats[job] + b.beats : b.beats;
         end

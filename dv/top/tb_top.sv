@@ -11,7 +11,10 @@ module tb_top
     parameter int F_MAX        = DEFAULT_F_MAX,
     parameter int HOT_SETS     = DEFAULT_HOT_SETS,
     parameter int HOT_WAYS     = DEFAULT_HOT_WAYS,
-    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS
+    parameter int HOT_BEATS    = DEFAULT_HOT_BEATS,
+    parameter int GRAD_WORDS   = DEFAULT_GRAD_WORDS,
+    parameter int GRAD_SETS    = DEFAULT_GRAD_SETS,
+    parameter int GRAD_WAYS    = DEFAULT_GRAD_WAYS
 );
 
   // Register map of the interface specification
@@ -49,6 +52,12 @@ module tb_top
   localparam bit [11:0] REG_HOT_ECC_UNCORR = 12'h0A4;
   localparam bit [11:0] REG_HOT_TAG_PARITY = 12'h0A8;
   localparam bit [11:0] REG_HOT_INJECT = 12'h0AC;
+  localparam bit [11:0] REG_BUILD3 = 12'h018;
+  localparam bit [11:0] REG_GRAD_CONTRIB = 12'h0B0;
+  localparam bit [11:0] REG_GRAD_STALLS = 12'h0C8;
+  localparam bit [11:0] REG_GRAD_HOLDS = 12'h0CC;
+  localparam bit [11:0] REG_GRAD_INJECT = 12'h0D0;
+  localparam bit [11:0] REG_HOT_UPDATED = 12'h0D4;
 
   localparam bit [31:0] ID_VALUE = 32'h4653_4801;
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
@@ -59,6 +68,28 @@ module tb_top
   localparam bit [31:0] ECC_INJECT_MASK = 32'h3_7F7F;
   localparam bit [31:0] HOT_INJECT_MASK = 32'h7F_7F7F;
   localparam bit [31:0] BUILD2_VALUE = {16'(HOT_BEATS), 4'(HOT_WAYS), 12'(HOT_SETS)};
+  localparam bit [31:0] BUILD3_VALUE = {4'h0, 4'(GRAD_WAYS), 8'(GRAD_SETS), 16'(GRAD_WORDS)};
+  localparam bit [31:0] GRAD_INJECT_MASK = 32'h7F_7F7F;
+
+  // GRAD_CONTRIB to GRAD_ECC_UNCORR in register order, then HOT_UPDATED
+  localparam bit [11:0] GRAD_REG_ADDRS[GRAD_REGS] = '{
+      12'h0B0,
+      12'h0B4,
+      12'h0B8,
+      12'h0BC,
+      12'h0C0,
+      12'h0C4,
+      12'h0D4
+  };
+  localparam string GRAD_REG_NAMES[GRAD_REGS] = '{
+      "GRAD_CONTRIB",
+      "GRAD_MERGED",
+      "GRAD_ROWS",
+      "GRAD_GROUPS",
+      "GRAD_ECC_CORR",
+      "GRAD_ECC_UNCORR",
+      "HOT_UPDATED"
+  };
   localparam string HOT_REG_NAMES[HOT_REGS] = '{
       "HOT_LOOKUPS",
       "HOT_HITS",
@@ -76,6 +107,13 @@ module tb_top
   localparam bit HOT_RTL = 1'b1;
 `else
   localparam bit HOT_RTL = 1'b0;
+`endif
+
+  // Without the backward unit the engine has no BUILD3 or GRAD_* registers and rejects kind 4
+`ifdef FSH_GRAD_RTL
+  localparam bit GRAD_RTL = 1'b1;
+`else
+  localparam bit GRAD_RTL = 1'b0;
 `endif
 
   localparam int B_RELEASE_GAP = 8;
@@ -152,6 +190,11 @@ module tb_top
       .HOT_SETS    (HOT_SETS),
       .HOT_WAYS    (HOT_WAYS),
       .HOT_BEATS   (HOT_BEATS),
+`endif
+`ifdef FSH_GRAD_RTL
+      .GRAD_WORDS  (GRAD_WORDS),
+      .GRAD_SETS   (GRAD_SETS),
+      .GRAD_WAYS   (GRAD_WAYS),
 `endif
       .F_MAX       (F_MAX)
   ) u_dut (
@@ -981,7 +1024,8 @@ module tb_top
   // A job with a flip armed ahead of it, or after a memory patch, is rung only once every earlier
   // job has been collected
   function automatic bit needs_idle(int k);
-    return ecc_cases.exists(k) || hot_injects.exists(k) || patch_jobs.exists(k - 1);
+    return ecc_cases.exists(k) || hot_injects.exists(k) || grad_injects.exists(k) ||
+        patch_jobs.exists(k - 1);
   endfunction
 
   // Software writes the descriptors into their ring slots and then rings the doorbell
@@ -994,8 +1038,8 @@ module tb_top
 
   // Register file checks, with ENABLE clear and the engine idle
   localparam bit [11:0] UNMAPPED[16] = '{
-      12'h0B0,
-      12'h018,
+      GRAD_RTL ? 12'h0D8 : 12'h0B0,
+      GRAD_RTL ? 12'h0FC : 12'h018,
       12'h01C,
       12'h034,
       12'h038,
@@ -1100,7 +1144,35 @@ module tb_top
     reg_expect(REG_ECC_CORRECTED, 0, '1, "ECC_CORRECTED after a write");
     reg_expect(REG_ECC_UNCORRECTED, 0, '1, "ECC_UNCORRECTED after a write");
     if (HOT_RTL) check_hot_registers();
+    if (GRAD_RTL) check_grad_registers();
     if (desc_fetches != 0) report_error("descriptor read while ENABLE was clear");
+  endtask
+
+  // Backward registers: BUILD3, clearing writes of the counters and GRAD_INJECT fields
+  task automatic check_grad_registers();
+    $display("top: backward register reset values, clearing writes and GRAD_INJECT strobes");
+    reg_expect(REG_BUILD3, BUILD3_VALUE, '1, "BUILD3 after reset");
+    reg_expect(REG_GRAD_INJECT, 0, '1, "GRAD_INJECT after reset");
+    for (bit [11:0] addr = REG_GRAD_CONTRIB; addr <= REG_GRAD_HOLDS; addr += 4)
+      reg_expect(addr, 0, '1, $sformatf("backward counter 0x%03h after reset", addr));
+    reg_expect(REG_HOT_UPDATED, 0, '1, "HOT_UPDATED after reset");
+    reg_write(REG_BUILD3, '1);
+    for (bit [11:0] addr = REG_GRAD_CONTRIB; addr <= REG_GRAD_HOLDS; addr += 4) reg_write(addr, '1);
+    reg_write(REG_HOT_UPDATED, '1);
+    reg_expect(REG_BUILD3, BUILD3_VALUE, '1, "BUILD3 after a write");
+    for (bit [11:0] addr = REG_GRAD_CONTRIB; addr <= REG_GRAD_HOLDS; addr += 4)
+      reg_expect(addr, 0, '1, $sformatf("backward counter 0x%03h after a write", addr));
+    reg_expect(REG_HOT_UPDATED, 0, '1, "HOT_UPDATED after a write");
+
+    // No accumulator word is written while idle, so ARM stays set until the write of zero
+    reg_write_strb(REG_GRAD_INJECT, 32'hFFFF_FFFF, 4'b0011);
+    reg_expect(REG_GRAD_INJECT, 32'h0000_7F7F, '1, "GRAD_INJECT with both bit fields written");
+    reg_write_strb(REG_GRAD_INJECT, 32'hFFFF_FFFF, 4'b0100);
+    reg_expect(REG_GRAD_INJECT, GRAD_INJECT_MASK, '1, "GRAD_INJECT with every field written");
+    wait_cycles(20);
+    reg_expect(REG_GRAD_INJECT, GRAD_INJECT_MASK, '1, "GRAD_INJECT armed while idle");
+    reg_write(REG_GRAD_INJECT, 0);
+    reg_expect(REG_GRAD_INJECT, 0, '1, "GRAD_INJECT after a write of zero");
   endtask
 
   // Cache registers: reset values, read-only fields, clearing writes and HOT_INJECT strobes
@@ -1268,6 +1340,7 @@ module tb_top
       report_error("the STOP check cannot ring a job that follows a memory patch");
     else if (ring_more && ring_idle) begin
       if (hot_injects.exists(submitted)) arm_hot_injection(submitted);
+      if (grad_injects.exists(submitted)) arm_grad_injection(submitted);
       if (ecc_cases.exists(submitted)) arm_injection(submitted);
       submit_jobs(submitted + 1);
       if (cut_off(STOP_IDLE_CHECK, "as one more job was rung")) return;
@@ -1412,8 +1485,63 @@ module tb_top
     else if (hot_injects[k].applied) cover_hot_flip(value);
   endtask
 
+  // Arm an accumulator flip before a job, with every earlier job complete
+  task automatic arm_grad_injection(int k);
+    bit [31:0] value;
+    value = grad_injects[k].inject;
+    waiting_for = $sformatf("the GRAD_INJECT write for job %0d", k);
+    $display("top: job %0d: GRAD_INJECT 0x%06h, %0d bit%s in codeword %0d, %0s", k, value,
+             value[17] ? 2 : 1, value[17] ? "s" : "", value[22:18],
+             grad_injects[k].applied ? "applied by the job" : "left armed by the job");
+    reg_write(REG_GRAD_INJECT, value);
+    reg_expect(REG_GRAD_INJECT, value, GRAD_INJECT_MASK, "GRAD_INJECT once armed");
+  endtask
+
+  // ARM clear once the job has written an accumulator word
+  task automatic check_grad_injection(int k);
+    bit [31:0] value;
+    value = grad_injects[k].inject;
+    if (grad_injects[k].applied) value &= ~ECC_INJECT_ARM;
+    waiting_for = $sformatf("GRAD_INJECT after job %0d", k);
+    reg_expect(REG_GRAD_INJECT, value, GRAD_INJECT_MASK, $sformatf("GRAD_INJECT after job %0d", k));
+  endtask
+
+  // Backward counters after the last job. The stall and hold cycles depend on timing, so only
+  // their bounds are judged
+  task automatic check_grad_counters();
+    bit [31:0] data;
+    bit [31:0] stalls;
+    bit [31:0] holds;
+    waiting_for = "the backward counters";
+    if (!grad_regs_configured || !grad_limits_configured) begin
+      report_error("the case gives no grad_regs or grad_limits line");
+      return;
+    end
+    reg_expect(REG_BUILD3, BUILD3_VALUE, '1, "BUILD3");
+    for (int k = 0; k < GRAD_REGS; k++) begin
+      reg_read(GRAD_REG_ADDRS[k], data);
+      if (abort_run) return;
+      if (data != grad_regs_expect[k])
+        report_miss($sformatf("%s after the last job: got %0d expected %0d", GRAD_REG_NAMES[k], data,
+                              grad_regs_expect[k]));
+    end
+    reg_read(REG_GRAD_STALLS, stalls);
+    reg_read(REG_GRAD_HOLDS, holds);
+    if (abort_run) return;
+    if (grad_stall_max >= 0 && stalls > grad_stall_max)
+      report_miss($sformatf("GRAD_STALLS after the last job: got %0d, at most %0d", stalls, grad_stall_max));
+    if (holds < grad_hold_min || (grad_hold_max >= 0 && holds > grad_hold_max))
+      report_miss($sformatf("GRAD_HOLDS after the last job: got %0d, expected %0d to %0s", holds,
+                            grad_hold_min, grad_hold_max < 0 ? "any" : $sformatf("%0d", grad_hold_max)));
+    $display("top: backward counters %0d contributions, %0d merged, %0d rows, %0d groups, %0d %0d ECC, %0d cache updates, %0d stall and %0d hold cycles",
+             grad_regs_expect[0], grad_regs_expect[1], grad_regs_expect[2], grad_regs_expect[3],
+             grad_regs_expect[4], grad_regs_expect[5], grad_regs_expect[6], stalls, holds);
+  endtask
+
   // Judge a cache flip and patch memory once a job has been collected
   task automatic after_hot_job(int k);
+    if (grad_injects.exists(k)) check_grad_injection(k);
+    if (abort_run) return;
     if (hot_injects.exists(k)) check_hot_injection(k);
     if (abort_run) return;
     if (patch_jobs.exists(k)) $display("top: job %0d: %0d memory beats patched", k, apply_patch(k));
@@ -1548,6 +1676,14 @@ module tb_top
       for (int k = 0; k < HOT_REGS; k++)
         reg_expect(REG_HOT_LOOKUPS + 12'(4 * k), 0, '1, {HOT_REG_NAMES[k], " after reset"});
     end
+    if (GRAD_RTL) begin
+      reg_expect(REG_BUILD3, BUILD3_VALUE, '1, "BUILD3");
+      for (int k = 0; k < GRAD_REGS; k++)
+        reg_expect(GRAD_REG_ADDRS[k], 0, '1, {GRAD_REG_NAMES[k], " after reset"});
+      reg_expect(REG_GRAD_STALLS, 0, '1, "GRAD_STALLS after reset");
+      reg_expect(REG_GRAD_HOLDS, 0, '1, "GRAD_HOLDS after reset");
+      reg_expect(REG_GRAD_INJECT, 0, '1, "GRAD_INJECT after reset");
+    end
     reg_expect(REG_STATUS, STATUS_IDLE, '1, "STATUS after reset");
     reg_expect(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
     reg_expect(REG_CQ_COUNT, 0, '1, "CQ_COUNT after reset");
@@ -1570,7 +1706,7 @@ module tb_top
     // Stray responses go into the run that is checked, after any reset in mid-traffic
     stray_r_done = 0;
     stray_b_done = 0;
-    stray_enable = !(reset_configured || reset_mid) || resets_in_traffic != 0;
+    stray_enable = !(reset_configured || reset_mid || reset_at_kind != "") || resets_in_traffic != 0;
     stop_pending = case_checks.exists("stop_idle");
     cq_full_pending = case_checks.exists("cq_full");
     next_doorbell = 0;
@@ -1605,6 +1741,7 @@ module tb_top
             target = submitted;
           end else if (target > submitted) begin
             if (hot_injects.exists(submitted)) arm_hot_injection(submitted);
+            if (grad_injects.exists(submitted)) arm_grad_injection(submitted);
             if (ecc_cases.exists(submitted)) begin
               arm_injection(submitted);
               target = submitted + 1;
@@ -1683,6 +1820,7 @@ module tb_top
                "RING_HEAD after the last job");
     if (irq) report_error("irq high with the completion queue empty");
     if (HOT_RTL) check_hot_counters();
+    if (GRAD_RTL) check_grad_counters();
     if (abort_run) return;
 
     // Write port drained
@@ -1770,6 +1908,18 @@ module tb_top
     end
     if (!HOT_RTL)
       $display("top: the engine is built without the hot-row cache, so BUILD2 and the HOT_* counters are not judged");
+    if (!grad_configured) begin
+      report_error("the case gives no grad line");
+    end else if (grad_build[0] != GRAD_WORDS || grad_build[1] != GRAD_SETS || grad_build[2] != GRAD_WAYS) begin
+      report_error($sformatf(
+                   "case was generated for %0d accumulator words, %0d sets and %0d ways, testbench has %0d %0d %0d",
+                   grad_build[0], grad_build[1], grad_build[2], GRAD_WORDS, GRAD_SETS, GRAD_WAYS));
+    end
+    foreach (desc_images[k]) if (desc_images[k].data[8*10+:8] == 8'd4) grad_jobs[k] = 1'b1;
+    if (!GRAD_RTL && grad_jobs.size() != 0)
+      report_error("the case holds backward jobs, and the engine is built without the backward unit");
+    if (!GRAD_RTL)
+      $display("top: the engine is built without the backward unit, so BUILD3 and the GRAD_* counters are not judged");
     foreach (case_checks[name]) begin
       if (!(name inside {"registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero",
                          "proto_err", "table_prefetch", "stray_reset"}))
@@ -1798,6 +1948,7 @@ module tb_top
   always @(posedge clk) begin
     if (check_request && !check_done) begin
       check_images();
+      check_grad_image();
       check_bursts();
       $display("top: %0d cycles, %0d completions checked, %0d reads of unmapped beats", tb_cycle,
                collected, unmapped_reads);
@@ -1825,7 +1976,7 @@ module tb_top
     // the whole case again
     for (attempt = 0; attempt < 2; attempt++) begin
       apply_reset(attempt == 0 ? 8 : 3 + $urandom_range(10));
-      reset_window = attempt == 0 && (reset_mid || reset_configured);
+      reset_window = attempt == 0 && (reset_mid || reset_configured || reset_at_kind != "");
       if (reset_window) begin
         fork
           begin
@@ -1840,6 +1991,8 @@ module tb_top
               if (reset_configured && rd_open >= reset_rd_outstanding &&
                   wr_outstanding >= reset_wr_outstanding)
                 break;
+              if (reset_at_kind == "grad_rows" && grad_next_row >= reset_at_count) break;
+              if (reset_at_kind == "row_bursts" && bursts_seen_total >= reset_at_count) break;
             end
             if (reset_window) abort_run = 1'b1;
           end
@@ -1857,7 +2010,7 @@ module tb_top
       $display("top: reset in mid-traffic at cycle %0d with %0d completions collected", tb_cycle,
                collected);
     end
-    if ((reset_mid || reset_configured) && resets_in_traffic == 0)
+    if ((reset_mid || reset_configured || reset_at_kind != "") && resets_in_traffic == 0)
       report_error("the case finished before the reset in mid-traffic");
     if (reset_mid && resets_in_traffic != 0 && !cut_any &&
         (case_checks.exists("stop_idle") || case_checks.exists("cq_full")))

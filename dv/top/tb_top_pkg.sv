@@ -134,6 +134,62 @@ package tb_top_pkg;
 
   cq_entry_t cq_expect[$];
 
+  // Backward jobs: build, counters and injections of the case
+  localparam int GRAD_PARAMS = 3;
+  localparam int GRAD_REGS = 7;
+  localparam int GRAD_BEAT_MISSES = 4;
+  localparam int GRAD_SEARCH_ROWS = 64;
+
+  bit grad_configured;
+  int unsigned grad_build[GRAD_PARAMS];
+  bit grad_regs_configured;
+  int unsigned grad_regs_expect[GRAD_REGS];
+  bit grad_limits_configured;
+  int grad_stall_max;
+  int grad_hold_min;
+  int grad_hold_max;
+  hot_inject_case_t grad_injects[int];
+  int unsigned grad_b_delay;
+  string reset_at_kind;
+  int unsigned reset_at_count;
+
+  // Row writes of the backward jobs in order, their beats, and the final image they leave
+  typedef struct {
+    int          job;
+    int          row;
+    addr_t       addr;
+    int unsigned beats;
+    int unsigned first;
+  } grad_row_t;
+
+  typedef struct {
+    int    job;
+    beat_t data;
+  } grad_final_t;
+
+  typedef struct {
+    int          job;
+    int unsigned count;
+  } grad_read_t;
+
+  grad_row_t grad_rows[$];
+  beat_t grad_row_beats[$];
+  grad_final_t grad_image[addr_t];
+  grad_read_t grad_reads[addr_t][$];
+  int unsigned bursts_optional[longint unsigned];
+  int unsigned bursts_optional_total;
+  bit grad_jobs[int];
+
+  // Write monitor state of the running attempt
+  int unsigned grad_next_row;
+  int unsigned grad_next_beat;
+  int unsigned grad_bursts_open[int];
+  longint grad_done_cycles[addr_t][$];
+  int unsigned grad_read_pos[addr_t];
+  int unsigned grad_unexpected_writes;
+  beat_t grad_saved[addr_t];
+  bit grad_saved_absent[addr_t];
+
   // Observed events
   longint tb_cycle;
   longint ctl_request_cycles[addr_t][$];
@@ -297,6 +353,32 @@ package tb_top_pkg;
           inject.applied = applied != 0;
           hot_injects[number] = inject;
         end
+        "grad": begin
+          fields = $fscanf(fd, "%d %d %d", grad_build[0], grad_build[1], grad_build[2]) - 3;
+          grad_configured = 1'b1;
+        end
+        "grad_regs": begin
+          fields = -GRAD_REGS;
+          for (int k = 0; k < GRAD_REGS; k++) fields += $fscanf(fd, "%d", grad_regs_expect[k]);
+          grad_regs_configured = 1'b1;
+        end
+        "grad_limits": begin
+          fields = $fscanf(fd, "%d %d %d", grad_stall_max, grad_hold_min, grad_hold_max) - 3;
+          grad_limits_configured = 1'b1;
+        end
+        "grad_inject": begin
+          int number;
+          int applied;
+          hot_inject_case_t inject;
+          fields = $fscanf(fd, "%d %h %d", number, inject.inject, applied) - 3;
+          inject.applied = applied != 0;
+          grad_injects[number] = inject;
+        end
+        "grad_b_delay": fields = $fscanf(fd, "%d", grad_b_delay) - 1;
+        "reset_at": begin
+          fields = $fscanf(fd, "%s %d", reset_at_kind, reset_at_count) - 2;
+          if (!(reset_at_kind inside {"grad_rows", "row_bursts"})) fields = -1;
+        end
         "patch": begin
           int number;
           fields = $fscanf(fd, "%d", number) - 1;
@@ -440,6 +522,10 @@ package tb_top_pkg;
     load_delays({dir, "/rd_delay.txt"});
     load_descriptors({dir, "/desc.hex"});
     load_bursts({dir, "/row_bursts.txt"});
+    load_optional_bursts({dir, "/row_bursts_optional.txt"});
+    load_grad_writes({dir, "/grad_writes.txt"});
+    load_grad_image({dir, "/grad_image.hex"});
+    load_grad_reads({dir, "/grad_reads.txt"});
     if (patch_jobs.size() != 0) load_patches({dir, "/patch.hex"});
     foreach (expect_image[addr]) begin
       int job;
@@ -544,21 +630,24 @@ package tb_top_pkg;
     differing = 0;
     foreach (keys[k]) begin
       int unsigned expected;
+      int unsigned optional;
       int unsigned seen;
       expected = bursts_expect.exists(keys[k]) ? bursts_expect[keys[k]] : 0;
+      optional = bursts_optional.exists(keys[k]) ? bursts_optional[keys[k]] : 0;
       seen = bursts_seen.exists(keys[k]) ? bursts_seen[keys[k]] : 0;
-      if (expected == seen) continue;
+      if (seen >= expected && seen <= expected + optional) continue;
       differing++;
       error_count++;
       if (shown < BURST_DIFF_LINES) begin
-        $display("MISS row burst 0x%012h of %0d beats: issued %0d times, expected %0d (seed %0d)",
-                 keys[k] >> 9, keys[k] & 9'h1FF, seen, expected, case_seed);
+        $display("MISS row burst 0x%012h of %0d beats: issued %0d times, expected %0d%s (seed %0d)",
+                 keys[k] >> 9, keys[k] & 9'h1FF, seen, expected,
+                 optional != 0 ? $sformatf(" to %0d", expected + optional) : "", case_seed);
         shown++;
       end
     end
     if (differing > shown) $display("MISS %0d more row bursts differ", differing - shown);
-    $display("top: %0d row bursts issued, %0d expected, %0d addresses differ", bursts_seen_total,
-             bursts_expect_total, differing);
+    $display("top: %0d row bursts issued, %0d expected and %0d optional, %0d addresses differ",
+             bursts_seen_total, bursts_expect_total, bursts_optional_total, differing);
   endfunction
 
   // Job whose table rows hold an address, or -1
@@ -717,6 +806,284 @@ package tb_top_pkg;
              expect_image.size());
   endfunction
 
+  // Load the row writes, JOB ROW ADDR DATA lines with the beats of a row together
+  function automatic void load_grad_writes(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      int job;
+      int row;
+      addr_t addr;
+      beat_t data;
+      int fields;
+      fields = $fscanf(fd, "%d %d %h %h\n", job, row, addr, data);
+      if (fields != 4) begin
+        if (fields > 0 || !$feof(fd)) report_unparsed(path, grad_row_beats.size() + 1);
+        break;
+      end
+      if (grad_rows.size() != 0 && grad_rows[$].job == job && grad_rows[$].row == row) begin
+        if (addr != grad_rows[$].addr + addr_t'(grad_rows[$].beats) * BEAT_BYTES) begin
+          report_unparsed(path, grad_row_beats.size() + 1);
+          break;
+        end
+        grad_rows[$].beats++;
+      end else begin
+        grad_row_t entry;
+        entry.job = job;
+        entry.row = row;
+        entry.addr = addr;
+        entry.beats = 1;
+        entry.first = grad_row_beats.size();
+        grad_rows.push_back(entry);
+      end
+      grad_row_beats.push_back(data);
+      grad_jobs[job] = 1'b1;
+      job_expect_beats[job] = job_expect_beats.exists(job) ? job_expect_beats[job] + 1 : 1;
+    end
+    $fclose(fd);
+  endfunction
+
+  // Load the final beats, JOB ADDR DATA lines
+  function automatic void load_grad_image(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      grad_final_t entry;
+      addr_t addr;
+      int fields;
+      fields = $fscanf(fd, "%d %h %h\n", entry.job, addr, entry.data);
+      if (fields == 3) begin
+        grad_image[addr] = entry;
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_unparsed(path, grad_image.size() + 1);
+        break;
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  // Load the writes each read of a written beat must follow, JOB ADDR COUNT lines in program order
+  function automatic void load_grad_reads(string path);
+    int fd;
+    int lines;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error($sformatf("cannot open %s", path));
+      return;
+    end
+    lines = 0;
+    while (!$feof(
+        fd
+    )) begin
+      grad_read_t entry;
+      addr_t addr;
+      int fields;
+      fields = $fscanf(fd, "%d %h %d\n", entry.job, addr, entry.count);
+      if (fields == 3) begin
+        grad_reads[addr].push_back(entry);
+        lines++;
+      end else if (fields > 0 || !$feof(fd)) begin
+        report_unparsed(path, lines + 1);
+        break;
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  // Load the row bursts that may or may not be issued
+  function automatic void load_optional_bursts(string path);
+    image_line_t lines[$];
+    read_lines(path, 1'b1, lines);
+    foreach (lines[k]) begin
+      longint unsigned key;
+      if (lines[k].data == 0 || lines[k].data > 256) begin
+        report_unparsed(path, k + 1);
+        return;
+      end
+      key = burst_key(lines[k].addr, int'(lines[k].data));
+      bursts_optional[key] = bursts_optional.exists(key) ? bursts_optional[key] + 1 : 1;
+      bursts_optional_total++;
+    end
+  endfunction
+
+  // Elements of a row beat that differ, a few per beat
+  function automatic void compare_grad_beat(string prefix, addr_t addr, beat_t got, beat_t expected);
+    int shown;
+    shown = 0;
+    for (int e = 0; e < 16 && shown < GRAD_BEAT_MISSES; e++) begin
+      if (got[32*e+:32] == expected[32*e+:32]) continue;
+      report_miss($sformatf("%s: first wrong word at 0x%012h: expected 0x%08h got 0x%08h", prefix,
+                            addr + addr_t'(4 * e), expected[32*e+:32], got[32*e+:32]));
+      shown++;
+    end
+  endfunction
+
+  // Write a beat into the image, keeping the beat it replaces for a run after reset
+  function automatic void grad_store(addr_t addr, beat_t data);
+    if (!grad_saved.exists(addr) && !grad_saved_absent.exists(addr)) begin
+      if (mem_image.exists(addr)) grad_saved[addr] = mem_image[addr];
+      else grad_saved_absent[addr] = 1'b1;
+    end
+    mem_image[addr] = data;
+  endfunction
+
+  // Judge one write burst outside every gather output area against the next backward row.
+  // Returns the row index, or -1 for a burst that no row expects.
+  function automatic int grad_write_burst(addr_t addr, ref beat_t data[$], input bit strobes_full);
+    grad_row_t row;
+    addr_t expected_addr;
+    int unsigned expected_beats;
+    int index;
+    foreach (data[k]) grad_store(addr + addr_t'(k) * BEAT_BYTES, data[k]);
+    if (!strobes_full)
+      report_miss($sformatf("job %0d write burst at 0x%012h with a strobe clear", grad_next_row <
+                            grad_rows.size() ? grad_rows[grad_next_row].job : -1, addr));
+
+    // A row that starts a few rows ahead means the rows between were left out
+    index = int'(grad_next_row);
+    if (index < grad_rows.size() && addr != grad_rows[index].addr + addr_t'(grad_next_beat) * BEAT_BYTES) begin
+      for (int k = index + 1; k < grad_rows.size() && k <= index + GRAD_SEARCH_ROWS; k++) begin
+        if (grad_rows[k].addr == addr) begin
+          for (int j = index; j < k; j++)
+            report_miss($sformatf("job %0d row %0d at 0x%012h of %0d beats not written before row %0d",
+                                  grad_rows[j].job, grad_rows[j].row, grad_rows[j].addr,
+                                  grad_rows[j].beats, grad_rows[k].row));
+          index = k;
+          grad_next_row = k;
+          grad_next_beat = 0;
+          break;
+        end
+      end
+    end
+    if (index >= grad_rows.size() || addr != grad_rows[index].addr +
+        addr_t'(grad_next_beat) * BEAT_BYTES) begin
+      grad_unexpected_writes++;
+      report_miss($sformatf("job %0d write burst at 0x%012h of %0d beats, expected %s",
+                            index < grad_rows.size() ? grad_rows[index].job : -1, addr, data.size(),
+                            index < grad_rows.size() ? $sformatf(
+                                "row %0d at 0x%012h", grad_rows[index].row,
+                                grad_rows[index].addr + addr_t'(grad_next_beat) * BEAT_BYTES) :
+                                "no more backward rows"));
+      return -1;
+    end
+
+    // One burst per row, two where the row crosses 4 KB
+    row = grad_rows[index];
+    expected_addr = row.addr + addr_t'(grad_next_beat) * BEAT_BYTES;
+    expected_beats = row.beats - grad_next_beat;
+    if (((expected_addr & 12'hFFF) >> 6) + expected_beats > fsh_pkg::PAGE_BEATS)
+      expected_beats = fsh_pkg::PAGE_BEATS - int'((expected_addr & 12'hFFF) >> 6);
+    if (data.size() != expected_beats)
+      report_miss($sformatf("job %0d row %0d: write burst at 0x%012h of %0d beats, expected %0d",
+                            row.job, row.row, addr, data.size(), expected_beats));
+    foreach (data[k]) begin
+      if (grad_next_beat + k >= row.beats) break;
+      if (data[k] != grad_row_beats[row.first+grad_next_beat+k])
+        compare_grad_beat($sformatf("job %0d row %0d", row.job, row.row), addr + addr_t'(k) * BEAT_BYTES,
+                          data[k], grad_row_beats[row.first+grad_next_beat+k]);
+    end
+    grad_next_beat += data.size();
+    if (grad_next_beat >= row.beats) begin
+      grad_next_row++;
+      grad_next_beat = 0;
+    end
+    grad_bursts_open[index] = grad_bursts_open.exists(index) ? grad_bursts_open[index] + 1 : 1;
+    return index;
+  endfunction
+
+  // A write response of a backward row. The row counts as written once every burst has its response.
+  function automatic void grad_write_response(int index, int unsigned beats);
+    int job;
+    job = grad_rows[index].job;
+    job_last_b_cycle[job] = tb_cycle;
+    job_b_beats[job] = job_b_beats.exists(job) ? job_b_beats[job] + beats : beats;
+    grad_bursts_open[index]--;
+    if (grad_bursts_open[index] != 0 || index >= int'(grad_next_row)) return;
+    for (int k = 0; k < int'(grad_rows[index].beats); k++)
+      grad_done_cycles[grad_rows[index].addr+addr_t'(k)*BEAT_BYTES].push_back(tb_cycle);
+  endfunction
+
+  // A row burst read of written beats must follow the write responses of every earlier write of
+  // those beats, from the first cycle of ARVALID
+  function automatic void grad_check_read(addr_t addr, int unsigned beats, longint start, int port);
+    for (int k = 0; k < int'(beats); k++) begin
+      addr_t beat;
+      grad_read_t need;
+      int unsigned pos;
+      int unsigned done;
+      beat = addr + addr_t'(k) * BEAT_BYTES;
+      if (!grad_reads.exists(beat)) continue;
+      pos = grad_read_pos.exists(beat) ? grad_read_pos[beat] : 0;
+      if (pos >= grad_reads[beat].size()) continue;
+      grad_read_pos[beat] = pos + 1;
+      need = grad_reads[beat][pos];
+      done = grad_done_cycles.exists(beat) ? grad_done_cycles[beat].size() : 0;
+      if (need.count > done) begin
+        report_miss($sformatf(
+                    "job %0d read of 0x%012h on port %0d, ARVALID from cycle %0d, with %0d of its %0d earlier writes answered",
+                    need.job, beat, port, start, done, need.count));
+        return;
+      end
+      if (need.count != 0 && grad_done_cycles[beat][need.count-1] >= start) begin
+        report_miss($sformatf(
+                    "job %0d read of 0x%012h on port %0d, ARVALID from cycle %0d, not after the write response in cycle %0d",
+                    need.job, beat, port, start, grad_done_cycles[beat][need.count-1]));
+        return;
+      end
+    end
+  endfunction
+
+  // Every backward row written, and the final image bit for bit
+  function automatic void check_grad_image();
+    int compared;
+    int shown;
+    compared = 0;
+    foreach (grad_image[addr]) begin
+      beat_t got;
+      got = mem_image.exists(addr) ? mem_image[addr] : '0;
+      compared++;
+      if (got != grad_image[addr].data)
+        compare_grad_beat($sformatf("job %0d final image", grad_image[addr].job), addr, got,
+                          grad_image[addr].data);
+    end
+    shown = 0;
+    for (int k = int'(grad_next_row); k < grad_rows.size(); k++) begin
+      if (shown++ < BURST_DIFF_LINES)
+        report_miss($sformatf("job %0d row %0d at 0x%012h of %0d beats never written",
+                              grad_rows[k].job, grad_rows[k].row, grad_rows[k].addr, grad_rows[k].beats));
+      else error_count++;
+    end
+    if (grad_rows.size() != 0 || grad_image.size() != 0)
+      $display("top: %0d of %0d backward rows written, %0d unexpected write bursts, %0d final beats compared",
+               grad_next_row, grad_rows.size(), grad_unexpected_writes, compared);
+  endfunction
+
+  // Put back the beats written by backward rows of an earlier run of the case
+  function automatic void restore_grad();
+    foreach (grad_saved[addr]) mem_image[addr] = grad_saved[addr];
+    foreach (grad_saved_absent[addr]) mem_image.delete(addr);
+    grad_saved.delete();
+    grad_saved_absent.delete();
+    grad_next_row = 0;
+    grad_next_beat = 0;
+    grad_bursts_open.delete();
+    grad_done_cycles.delete();
+    grad_read_pos.delete();
+    grad_unexpected_writes = 0;
+  endfunction
+
   // Start a new run of the same case after a reset
   function automatic void clear_run();
     written_image.delete();
@@ -732,6 +1099,7 @@ package tb_top_pkg;
     bursts_seen.delete();
     bursts_seen_total = 0;
     restore_patches();
+    restore_grad();
   endfunction
 
   // Draw the wait of the next owed stray response and count it down in cycles with traffic open

@@ -19,19 +19,21 @@ TOP_TB         := dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv $(TOP_DIR)
                   $(TOP_DIR)/tb_top.sv
 TOP_PARAMS_default :=
 TOP_PARAMS_small   := -GARRAY_N=8 -GNUM_RD_PORTS=1 -GD_MAX=64 -GF_MAX=16 \
-                      -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512
+                      -GHOT_SETS=128 -GHOT_WAYS=4 -GHOT_BEATS=512 -GGRAD_WORDS=64 -GGRAD_SETS=32
 TOP_PARAMS_mid     := -GARRAY_N=8 -GNUM_RD_PORTS=2 -GIDS_PER_PORT=16 -GD_MAX=128 -GF_MAX=40 \
-                      -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256
+                      -GHOT_SETS=64 -GHOT_WAYS=2 -GHOT_BEATS=256 -GGRAD_WORDS=32 -GGRAD_SETS=8 -GGRAD_WAYS=2
 
 # The latency monitor reads documented inter-unit nets of fsh_top and, while fsh_flat is RTL,
 # the write enables of its output buffer. TOP_IA_LATENCY=0 leaves it out. The gather
 # measurement reads the pooling unit's input, so every build carries those nets too.
 # A file list without fsh_hot is an engine without the cache, whose top has no HOT_*
-# parameters and no lookup nets for the cache cover points.
+# parameters and no lookup nets for the cache cover points. Likewise a file list without
+# fsh_grad has no GRAD_* parameters, and its cases hold no backward job.
 TOP_IA_LATENCY ?= 1
 TOP_DEFINES    := $(if $(filter 1,$(TOP_IA_LATENCY)),+define+FSH_IA_LATENCY_MON) +define+FSH_PERF_NETS \
                   $(if $(filter rtl/fsh_flat.sv,$(TOP_RTL)),+define+FSH_FLAT_RTL) \
-                  $(if $(filter rtl/fsh_hot.sv,$(TOP_RTL)),+define+FSH_HOT_RTL)
+                  $(if $(filter rtl/fsh_hot.sv,$(TOP_RTL)),+define+FSH_HOT_RTL) \
+                  $(if $(filter rtl/fsh_grad.sv,$(TOP_RTL)),+define+FSH_GRAD_RTL)
 
 # Compile tb_top's C++ at -O1 instead of -Os. Its builds take most of the CPU time of the top-level
 # groups and its runs are short. On the mid build a build takes a third less CPU time at -O1 and a
