@@ -1916,6 +1916,8 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         grad_regs = builder.engine.grad.registers() + [builder.engine.hot.counts["updated"]]
         f.write("grad_regs " + " ".join(str(v) for v in grad_regs) + "\n")
         f.write("grad_limits {} {} {}\n".format(*grad_limits(case, results)))
+        if "grad_b_delay" in case:
+            f.write(f"grad_b_delay {parse_int(case['grad_b_delay'])}\n")
         if "reset_at" in case:
             f.write(f"reset_at {case['reset_at']['kind']} {parse_int(case['reset_at']['count'])}\n")
         for name in case.get("checks", []):

@@ -351,3 +351,61 @@ measure-hot: top-build/small
 	echo "measure-hot: $$(cat $(MEASURE_HOT_DIR)/pin/time 2>/dev/null) with pins," \
 	     "$$(cat $(MEASURE_HOT_DIR)/nopin/time 2>/dev/null) without"; \
 	if [ -n "$$failed" ]; then echo "measure-hot: FAILED:$$failed"; exit 1; fi
+
+# Backward jobs: directed cases and seeded random cases with backward jobs among the gathers,
+# a group of its own so that it can be listed in KNOWN_FAIL while the backward unit is new
+TESTS += top-grad
+
+TOP_GRAD_BUILD  := $(BUILD)/top-grad
+TOP_GRAD_BOTH   := grad_modes grad_every_d grad_close_set grad_close_hit grad_close_words grad_repeat \
+                   grad_read_hold grad_inject grad_errors grad_empty_mean grad_ring grad_reset_flush \
+                   grad_reset_collect grad_stop
+TOP_GRAD_default := $(TOP_GRAD_BOTH) grad_tables grad_pinned
+TOP_GRAD_small   := $(TOP_GRAD_BOTH) grad_tables_small grad_pinned_small
+TOP_GRAD_mid     := grad_modes grad_every_d grad_close_set_mid grad_close_hit_mid grad_close_words grad_repeat \
+                    grad_read_hold_mid grad_empty_mean grad_ring
+
+# The ci share runs every case on the default build and on the other builds the cases whose
+# groups close differently there
+TOP_GRAD_ci_default   := $(TOP_GRAD_default)
+TOP_GRAD_ci_small     := grad_close_hit grad_close_words grad_read_hold grad_pinned_small grad_tables_small \
+                         grad_reset_flush
+TOP_GRAD_ci_mid       := grad_close_set_mid grad_close_hit_mid grad_read_hold_mid grad_close_words
+TOP_GRAD_full_default := $(TOP_GRAD_default)
+TOP_GRAD_full_small   := $(TOP_GRAD_small)
+TOP_GRAD_full_mid     := $(TOP_GRAD_mid)
+TOP_GRAD_SEEDS_ci     := 1 2 3
+TOP_GRAD_SEEDS_full   := 1 2 3 4 5 6 7 8
+TOP_GRAD_SHARE = $(TOP_GRAD_$(TEST_SIZE)_$(1)) $(addprefix random_,$(TOP_GRAD_SEEDS_$(TEST_SIZE)))
+TOP_GRAD_RUNS := $(foreach b,$(TOP_BUILDS),$(addprefix top-grad-run/$(b)/,$(call TOP_GRAD_SHARE,$(b))))
+
+.PHONY: test-top-grad
+test-top-grad:
+	@echo "top-grad: running $(words $(TOP_GRAD_RUNS)) cases, $(TEST_SIZE) size, $(TOP_DIRECTED_JOBS) at a time"
+	@$(MAKE) --no-print-directory -j$(TOP_DIRECTED_JOBS) $(addprefix top-grad-build/,$(TOP_BUILDS))
+	@failed=""; \
+	for run in $(patsubst top-grad-run/%,%,$(TOP_GRAD_RUNS)); do \
+	  if ! grep -q '^PASS' $(TOP_GRAD_BUILD)/$$run/result 2>/dev/null; then failed="$$failed $$run"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL top-grad:$$failed"; exit 1; fi; \
+	echo "PASS top-grad"
+
+# Generate each build's cases in one generator process, then run them on the shared tb_top build
+.PHONY: $(addprefix top-grad-build/,$(TOP_BUILDS))
+$(addprefix top-grad-build/,$(TOP_BUILDS)): top-grad-build/%:
+	@mkdir -p $(TOP_GRAD_BUILD)/$*
+	@rm -rf $(addprefix $(TOP_GRAD_BUILD)/$*/,$(call TOP_GRAD_SHARE,$*))
+	@for run in $(call TOP_GRAD_SHARE,$*); do \
+	  case $$run in random_*) gen="--random $${run#random_} --backward";; *) gen="--case dv/tests/cases/$$run.json";; esac; \
+	  echo "$$gen --build $* --out $(TOP_GRAD_BUILD)/$*/$$run"; \
+	done > $(TOP_GRAD_BUILD)/$*/cases.txt
+	@echo "top-grad: generating $(words $(call TOP_GRAD_SHARE,$*)) cases, $* build"
+	@$(PYTHON) dv/model/fsh_gen.py --batch $(TOP_GRAD_BUILD)/$*/cases.txt \
+	  > $(TOP_GRAD_BUILD)/$*/gen.log 2>&1; tail -n 1 $(TOP_GRAD_BUILD)/$*/gen.log
+	@$(MAKE) --no-print-directory top-build/$*
+	@$(MAKE) --no-print-directory $(filter top-grad-run/$*/%,$(TOP_GRAD_RUNS))
+
+.PHONY: $(TOP_GRAD_RUNS)
+$(TOP_GRAD_RUNS): top-grad-run/%:
+	@echo "top-grad: $*: running"
+	@$(call top_run_case,$(TOP_GRAD_BUILD)/$*,$(TOP_BUILD)/$(firstword $(subst /, ,$*)),$(lastword $(subst /, ,$*)),top-grad: $*,1)
