@@ -1913,6 +1913,10 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         f.write("hot_regs " + " ".join(str(v) for v in builder.engine.hot.registers()) + "\n")
         for k in sorted(builder.grad_injects):
             f.write(f"grad_inject {k} {builder.grad_injects[k]:06x} {int(builder.grad_inject_applied[k])}\n")
+        for k, result in enumerate(results):
+            if result.kind == fm.KIND_BACKWARD and not result.rejected:
+                f.write(f"grad_job {k} {result.desc.mode} {int(result.desc.dense_bf16)} {result.grad_closes['set']} "
+                        f"{result.grad_closes['words']} {result.grad_close_hits}\n")
         grad_regs = builder.engine.grad.registers() + [builder.engine.hot.counts["updated"]]
         f.write("grad_regs " + " ".join(str(v) for v in grad_regs) + "\n")
         f.write("grad_limits {} {} {}\n".format(*grad_limits(case, results)))

@@ -787,6 +787,9 @@ GRAD_ADDR_BITS = 42
 GRAD_INJECT_ARM = 1 << 16
 GRAD_INJECT_TWO = 1 << 17
 
+# Contributions after a close that count as following it at once, for the cover points
+GRAD_CLOSE_WINDOW = 6
+
 
 def grad_set(addr, sets):
     """Set of a destination row: XOR of the slices of address bits 47:6, log2(sets) bits each."""
@@ -969,6 +972,9 @@ class JobResult:
     grad_merged: int = 0
     hot_updated: int = 0
     grad_row_errors: list = field(default_factory=list)
+    grad_closes: dict = field(default_factory=lambda: {"set": 0, "words": 0})
+    grad_close_at: int = None
+    grad_close_hits: int = 0
 
     @property
     def kind(self):
@@ -1385,6 +1391,12 @@ class Engine:
         words = grad_row_words(dim)
         group = groups[-1]
         entry = group.by_addr.get(addr)
+
+        # A contribution soon after a close to a row of the closed group
+        close_at = self.result.grad_close_at
+        if close_at is not None and self.result.grad_contrib - close_at <= GRAD_CLOSE_WINDOW and len(groups) > 1 \
+                and addr in groups[-2].by_addr:
+            self.result.grad_close_hits += 1
         if entry is not None:
             # Read-add-write of every word of the entry. An uncorrectable word poisons the entry,
             # because the sum is written back with fresh check bits
@@ -1397,6 +1409,9 @@ class Engine:
             self.result.grad_merged += 1
         else:
             if group.open(addr, dim) is None:
+                full_set = len(group.taken[grad_set(addr, self.build.grad_sets)]) == self.build.grad_ways
+                self.result.grad_closes["set" if full_set else "words"] += 1
+                self.result.grad_close_at = self.result.grad_contrib
                 group = GradGroup(self.build)
                 groups.append(group)
                 group.open(addr, dim)

@@ -515,6 +515,87 @@ module tb_top
   c_hot_tag_parity :
   cover property (@(posedge clk) $rose(hot_seen[HOT_SEEN_PARITY]));
 
+  // Backward outcomes judged by the testbench, each set once it has been seen
+  typedef enum int {
+    GRAD_SEEN_SUM_FP32,
+    GRAD_SEEN_SUM_BF16,
+    GRAD_SEEN_MEAN_FP32,
+    GRAD_SEEN_MEAN_BF16,
+    GRAD_SEEN_WSUM_FP32,
+    GRAD_SEEN_WSUM_BF16,
+    GRAD_SEEN_CLOSE_SET,
+    GRAD_SEEN_CLOSE_WORDS,
+    GRAD_SEEN_CLOSE_HIT,
+    GRAD_SEEN_OFFSET_ERR,
+    GRAD_SEEN_IDX_RANGE,
+    GRAD_SEEN_RD_ERR,
+    GRAD_SEEN_ECC_UE,
+    GRAD_SEEN_WR_ERR,
+    GRAD_SEEN_STALL,
+    GRAD_SEEN_HOLD,
+    GRAD_SEEN_UPDATE,
+    GRAD_SEEN_EVENTS
+  } grad_seen_e;
+
+  bit [GRAD_SEEN_EVENTS-1:0] grad_seen;
+
+  // Mark a backward job's mode, format, closes and errors once its completion entry matched
+  // with no miss found so far
+  function automatic void cover_grad_completion(int k, bit [31:0] info);
+    grad_job_t job;
+    if (!grad_job_info.exists(k) || cq_expect[k].errors != info[7:0] || error_count != 0) return;
+    job = grad_job_info[k];
+    case (job.mode)
+      0: grad_seen[job.dy_bf16 ? GRAD_SEEN_SUM_BF16 : GRAD_SEEN_SUM_FP32] = 1'b1;
+      1: grad_seen[job.dy_bf16 ? GRAD_SEEN_MEAN_BF16 : GRAD_SEEN_MEAN_FP32] = 1'b1;
+      2: grad_seen[job.dy_bf16 ? GRAD_SEEN_WSUM_BF16 : GRAD_SEEN_WSUM_FP32] = 1'b1;
+      default: ;
+    endcase
+    if (job.set_closes != 0) grad_seen[GRAD_SEEN_CLOSE_SET] = 1'b1;
+    if (job.word_closes != 0) grad_seen[GRAD_SEEN_CLOSE_WORDS] = 1'b1;
+    if (job.close_hits != 0) grad_seen[GRAD_SEEN_CLOSE_HIT] = 1'b1;
+    if (info[2]) grad_seen[GRAD_SEEN_OFFSET_ERR] = 1'b1;
+    if (info[3]) grad_seen[GRAD_SEEN_IDX_RANGE] = 1'b1;
+    if (info[4]) grad_seen[GRAD_SEEN_RD_ERR] = 1'b1;
+    if (info[5]) grad_seen[GRAD_SEEN_ECC_UE] = 1'b1;
+    if (info[6]) grad_seen[GRAD_SEEN_WR_ERR] = 1'b1;
+  endfunction
+
+  c_grad_sum_fp32 :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_SUM_FP32]));
+  c_grad_sum_bf16 :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_SUM_BF16]));
+  c_grad_mean_fp32 :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_MEAN_FP32]));
+  c_grad_mean_bf16 :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_MEAN_BF16]));
+  c_grad_wsum_fp32 :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_WSUM_FP32]));
+  c_grad_wsum_bf16 :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_WSUM_BF16]));
+  c_grad_close_set :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_CLOSE_SET]));
+  c_grad_close_words :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_CLOSE_WORDS]));
+  c_grad_close_hit :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_CLOSE_HIT]));
+  c_grad_offset_err :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_OFFSET_ERR]));
+  c_grad_idx_range :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_IDX_RANGE]));
+  c_grad_rd_err :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_RD_ERR]));
+  c_grad_ecc_ue :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_ECC_UE]));
+  c_grad_wr_err :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_WR_ERR]));
+  c_grad_stall :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_STALL]));
+  c_grad_hold :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_HOLD]));
+  c_grad_update :
+  cover property (@(posedge clk) $rose(grad_seen[GRAD_SEEN_UPDATE]));
+
   // Cycle count from the release of the synchronized reset
   logic out_of_reset;
 
@@ -948,6 +1029,7 @@ module tb_top
                    ));
     check_stamps(k, {start_hi, start_lo}, {end_hi, end_lo});
     cover_completion(k, info);
+    cover_grad_completion(k, info);
   endtask
 
   longint previous_start;
@@ -1533,6 +1615,11 @@ module tb_top
     if (holds < grad_hold_min || (grad_hold_max >= 0 && holds > grad_hold_max))
       report_miss($sformatf("GRAD_HOLDS after the last job: got %0d, expected %0d to %0s", holds,
                             grad_hold_min, grad_hold_max < 0 ? "any" : $sformatf("%0d", grad_hold_max)));
+    if (error_count == 0) begin
+      if (stalls != 0) grad_seen[GRAD_SEEN_STALL] = 1'b1;
+      if (holds != 0) grad_seen[GRAD_SEEN_HOLD] = 1'b1;
+      if (grad_regs_expect[6] != 0) grad_seen[GRAD_SEEN_UPDATE] = 1'b1;
+    end
     $display("top: backward counters %0d contributions, %0d merged, %0d rows, %0d groups, %0d %0d ECC, %0d cache updates, %0d stall and %0d hold cycles",
              grad_regs_expect[0], grad_regs_expect[1], grad_regs_expect[2], grad_regs_expect[3],
              grad_regs_expect[4], grad_regs_expect[5], grad_regs_expect[6], stalls, holds);

@@ -150,6 +150,18 @@ package tb_top_pkg;
   int grad_hold_max;
   hot_inject_case_t grad_injects[int];
   int unsigned grad_b_delay;
+
+  // Mode, dY format, closes by a full set and by full words, and contributions to a row of a
+  // just closed group, of every backward job that is not rejected
+  typedef struct {
+    int mode;
+    bit dy_bf16;
+    int set_closes;
+    int word_closes;
+    int close_hits;
+  } grad_job_t;
+
+  grad_job_t grad_job_info[int];
   string reset_at_kind;
   int unsigned reset_at_count;
 
@@ -375,6 +387,15 @@ package tb_top_pkg;
           grad_injects[number] = inject;
         end
         "grad_b_delay": fields = $fscanf(fd, "%d", grad_b_delay) - 1;
+        "grad_job": begin
+          int number;
+          int dy_bf16;
+          grad_job_t info;
+          fields = $fscanf(fd, "%d %d %d %d %d %d", number, info.mode, dy_bf16, info.set_closes,
+                           info.word_closes, info.close_hits) - 6;
+          info.dy_bf16 = dy_bf16 != 0;
+          grad_job_info[number] = info;
+        end
         "reset_at": begin
           fields = $fscanf(fd, "%s %d", reset_at_kind, reset_at_count) - 2;
           if (!(reset_at_kind inside {"grad_rows", "row_bursts"})) fields = -1;
