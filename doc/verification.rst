@@ -1320,6 +1320,257 @@ Build options of the unit tests). The Verilator build of each testbench
 took 86 to 111 s of CPU time in that run and still dominates the time of
 the target.
 
+Backward scatter-add
+====================
+
+The reference model runs backward jobs on the same memory image as the
+other jobs of a case, so a gather after a backward job reads the rows it
+wrote, and a pinned row that it updated is hit with its new value. It keeps
+the backward counters and ``GRAD_INJECT`` across the jobs of a case, as it
+does for the cache.
+
+Model rules
+-----------
+
+=========================  ====================================================
+Rule                       What the model does
+=========================  ====================================================
+walk                       table by table, bags in sample order, lookups in
+                           list order, with the offset, index and weight checks
+                           of a gather
+gradient                   one read of pitch / 64 beats per non-empty bag,
+                           split at 4 KB, widened exactly, canonical NaN
+coefficient                ``g`` in sum mode, ``fp32(fp32(1/L) * g)`` in mean
+                           mode, ``fp32(w_i * g)`` in weighted mode
+set                        XOR of the slices of address bits 47:6, log2
+                           ``GRAD_SETS`` bits each, checked against a
+                           bit-by-bit form for 4 to 64 sets
+contribution               added into the entry of its row, else a new entry in
+                           the lowest free way when the words fit, else the
+                           group closes and the contribution opens the next
+                           group
+flush                      groups in order and entries in the order they were
+                           opened, ``G' = fp32(G + a)`` with canonical NaN, one
+                           row read and one row write of D/16 beats, each split
+                           at 4 KB
+errors                     bag errors at the bag, row errors at the entry's
+                           first contribution, first error by sample, feature
+                           and code, ``WR_ERR`` first only alone
+injection                  the flip goes into the next accumulator word
+                           written, which is word 0 of the first new entry
+                           after the write of ``GRAD_INJECT``. A read of the
+                           word in the read-add-write loop or at the flush
+                           counts each flipped codeword, and a double error in
+                           the loop poisons the entry
+write-update               a written row replaces the beats of a valid cache
+                           entry of the same address, FP32 and D, clears its
+                           flips and counts in ``HOT_UPDATED``
+reset                      clears the backward counters and ``GRAD_INJECT``
+=========================  ====================================================
+
+Where the specification leaves a choice, the model takes the following one.
+
+* A bag poisoned by its offsets has no length, so its ``dY`` read may or may
+  not be issued. The testbench accepts both.
+* The destination row read of an entry poisoned in the loop may or may not
+  be issued. A read of such a row cannot be matched to its place in program
+  order, so the generator refuses a directed case in which such a row is
+  also written, and a random case leaves those beats out of the order
+  check.
+* A row that is not written counts once per entry, so a row whose read
+  fails in two groups counts twice in ``CQ_POISONED``.
+* An uncorrectable codeword above D leaves the row unwritten, because the
+  specification names the word.
+* A flipped word in an entry whose row read fails is refused as undefined,
+  because the specification does not say whether the flush decodes it.
+* As for a gather, the error bits of a bag hold its lowest code only.
+* The memory model keeps the data of a write whose response is an error, so
+  a later group reads them.
+
+Files for the testbench
+-----------------------
+
+==========================================  ======================================
+Line or file                                Meaning
+==========================================  ======================================
+``grad <words> <sets> <ways>``              build line for the ``BUILD3`` check
+``grad_regs`` with seven decimal values     ``GRAD_CONTRIB``, ``GRAD_MERGED``,
+                                            ``GRAD_ROWS``, ``GRAD_GROUPS``,
+                                            ``GRAD_ECC_CORR``, ``GRAD_ECC_UNCORR``
+                                            and ``HOT_UPDATED`` after the last
+                                            completion
+``grad_limits <stalls> <holds> <holds>``    most ``GRAD_STALLS``, least and most
+                                            ``GRAD_HOLDS``, -1 for no bound. The
+                                            stalls are zero without a merge and
+                                            the holds without a row in two groups
+                                            of one job
+``grad_job`` lines                          mode, ``dY`` format, closes by set and
+                                            by words, and contributions to a row
+                                            of a just closed group, for the cover
+                                            points
+``grad_inject <job> <value> <applied>``     ``GRAD_INJECT`` written before the
+                                            doorbell of the job with every earlier
+                                            job completed
+``grad_b_delay <cycles>``                   every backward write response held for
+                                            this many cycles
+``reset_at <kind> <count>``                 reset once this many backward rows
+                                            (``grad_rows``) or row bursts
+                                            (``row_bursts``) are done
+``grad_writes.txt``                         every row write in order as job, row,
+                                            beat address and data
+``grad_image.hex``                          the final value of every beat that
+                                            backward jobs write
+``grad_reads.txt``                          for every read of such a beat, in
+                                            program order, the writes of the beat
+                                            it must follow
+``row_bursts_optional.txt``                 row bursts that may or may not be
+                                            issued
+==========================================  ======================================
+
+Testbench checks
+----------------
+
+A write burst outside every gather output area is a backward row write. The
+write monitor compares it with the next row of the model: address, one
+burst per row or two where the row crosses 4 KB, full strobes and every
+element bit for bit, and reports the first wrong word with its job and
+seed. The burst is written into the memory image, so a later read sees it,
+and the row counts as written once every burst of it has its response. A
+row burst read of a beat that a backward job writes must have ``ARVALID``
+after the response of every earlier write of that beat, counted in program
+order, which is the read hold of the specification. At the end of the run
+the memory image must equal the model's final image, and every expected
+row must have been written. Completion entries, stamps, row bursts, the
+backward counters with ``BUILD3``, and ``GRAD_INJECT`` after each job with
+a flip are checked as for the other jobs. A reset restores the memory
+image and the monitor, so the run after it starts from the case's first
+image, and the writes before it must be a prefix of the model's. A case
+with backward jobs fails on an engine built without the backward unit.
+
+Directed cases
+--------------
+
+The cases run in ``make test-top-grad``. The ci share runs every case on the
+default build and, on the small and mid builds, the cases whose groups
+close differently there.
+
+=========================  ==========================================================
+Case                       Contents
+=========================  ==========================================================
+``grad_modes``             every mode with FP32 and BF16 gradients, rows repeated in
+                           and across bags and tables
+``grad_every_d``           every D from 16 to ``D_MAX`` from random initial
+                           accumulator state, with the ECC counters at zero
+``grad_close_set``         a set filled past its ways, then rows of the closed group
+                           (``grad_close_set_mid`` with two ways)
+``grad_close_words``       more distinct rows than the words of a group hold
+``grad_close_hit``         a close by a full set followed at once and up to five
+                           lookups later by a row of the closing group, at D = 16 and
+                           64 (``grad_close_hit_mid`` at 16 and 128)
+``grad_repeat``            a row repeated back to back and three lookups apart
+``grad_read_hold``         rows in consecutive groups with write responses held 400
+                           cycles and reads returned at once, ``GRAD_HOLDS`` above
+                           zero (``grad_read_hold_mid``)
+``grad_inject``            two bits into a word hit again before the flush and into
+                           one that is not, check bits, single flips in the loop and
+                           at the flush, and a flip left armed by a job without
+                           contributions
+``grad_errors``            ``dY`` and destination row read errors, indices out of
+                           range, write errors alone and behind another error,
+                           offset and weight errors, a BF16 table and an ignored
+                           output address
+``grad_empty_mean``        empty bags in mean mode, and a job without contributions
+``grad_tables``            T = 1 and T = 63 (``grad_tables_small`` with T = 15)
+``grad_pinned``            rows pinned until the cache is full, then three steps of a
+                           backward job and a gather that hits the new rows with no
+                           row burst (``grad_pinned_small``)
+``grad_ring``              a wrapped ring of gather, pin, backward, gather, unpin,
+                           backward and gather on the same rows
+``grad_reset_flush``       a reset once 20 rows of a backward job are written, with a
+                           register access in the first cycle after it
+``grad_reset_collect``     a reset during the gradient reads, before the first row
+                           write
+``grad_stop``              STOP with a gather in flight and a backward job waiting
+=========================  ==========================================================
+
+Random cases
+------------
+
+``fsh_gen.py --random SEED --backward`` puts one to three backward jobs
+among the gathers and pin jobs of the seed, from a random stream of their
+own, so the other jobs of the seed stay as they are. Half of them write the
+rows of an earlier FP32 gather table, which pin jobs may have pinned. The
+bags draw about half their lookups from up to 16 hot rows, and some bags
+draw rows of one set, which fills sets on every build and words on the
+small and mid builds. A third of the seeds also get a ring of pin,
+backward, gather, unpin and backward on the rows of one gather table. Three
+jobs in ten carry a fault and one in seven of the others a flip.
+``make test-top-grad`` runs seeds 1 to 3 on every build, and 1 to 8 at full
+size.
+
+Cover points
+------------
+
+The points sit in ``tb_top`` and are marked once the testbench has judged
+the job: a completion entry that matched with no miss so far, or a counter
+that matched at the end of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Cover point
+     - Event
+     - Cases that reach it
+   * - ``c_grad_sum_fp32``, ``c_grad_sum_bf16``, ``c_grad_mean_fp32``,
+       ``c_grad_mean_bf16``, ``c_grad_wsum_fp32``, ``c_grad_wsum_bf16``
+     - a backward job of the mode and ``dY`` format
+     - ``grad_modes``
+   * - ``c_grad_close_set``, ``c_grad_close_words``
+     - a group closed by a full set and by full words
+     - ``grad_close_set``, ``grad_close_words``
+   * - ``c_grad_close_hit``
+     - a contribution to a row of the closing group within six contributions
+       of the close, which the lookup stage must replay
+     - ``grad_close_hit``
+   * - ``c_grad_offset_err``, ``c_grad_idx_range``, ``c_grad_rd_err``,
+       ``c_grad_ecc_ue``, ``c_grad_wr_err``
+     - a backward job with the error
+     - ``grad_errors``, ``grad_inject``
+   * - ``c_grad_stall``, ``c_grad_hold``
+     - a case ends with lookups stalled on a word in the loop, and with row
+       reads held for a write response
+     - ``grad_repeat``, ``grad_read_hold``
+   * - ``c_grad_update``
+     - a pinned row updated by a backward job
+     - ``grad_pinned``, ``grad_ring``
+
+Model test
+----------
+
+``make test-model`` checks the set fold against the bit-by-bit form, sum,
+mean and weighted coefficients against values worked out by hand, the exact
+widening of BF16 gradients, canonical NaN, the ``dY`` addresses, shared
+entries of two tables, groups closed by a set and by words with the
+lowest-free-way rule, the review case in which ``fp32(fp32(1 + 2^-24) +
+2^-24)`` must stay 1.0, each error and its place in the completion entry,
+the rejections, every injection case and the write-update.
+
+onnxruntime cross-check
+-----------------------
+
+A backward job without errors is checked against a graph that gathers the
+bag gradients, scales them and adds them onto the destination rows with
+``ScatterND`` and reduction ``add``, from the memory image before the job.
+onnxruntime adds the contributions to the row one by one while the engine
+sums each group first, so the check is approximate. Each of the k additions
+of a row element rounds by at most 2^-24 of the sum of magnitudes in either
+order, and the mean coefficient differs from ``g / L`` by at most 2^-23 of
+itself, so an element passes within (2k + 4) x 2^-24 of the magnitude sum,
+with as many smallest subnormals on top. Elements whose magnitude sum is not
+finite are left out and counted. The model test also checks that the
+tolerance catches a changed row element.
+
 Measured coverage
 =================
 
