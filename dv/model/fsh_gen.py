@@ -1579,16 +1579,21 @@ BACKWARD_FAULTS = {"dy": 3, "row": 3, "row_write": 2, "index_range": 2, "offset_
 BACKWARD_LOOKUPS = 320
 
 
-def renumber_jobs(value, position):
-    """Move every job reference at or past a position one job on, for a job put in there."""
+def renumber_jobs(value, position, seen=None):
+    """Move every job reference at or past a position one job on, for a job put in there. Pin and
+    unpin lists can share entry objects, so each object moves once."""
+    seen = set() if seen is None else seen
+    if id(value) in seen:
+        return
+    seen.add(id(value))
     if isinstance(value, list):
         for item in value:
-            renumber_jobs(item, position)
+            renumber_jobs(item, position, seen)
     elif isinstance(value, dict):
         if "job" in value and "table" in value and isinstance(value["job"], int) and value["job"] >= position:
             value["job"] += 1
         for item in value.values():
-            renumber_jobs(item, position)
+            renumber_jobs(item, position, seen)
 
 
 def insert_job(case, position, job):
