@@ -9,6 +9,7 @@ const
   NTAGS: 1;     -- control-read tags
   NCTL: 2;      -- control bursts outstanding on one tag
   STRAYS: 1;    -- stray beats the memory may send
+  NLAND: 2;     -- landing slots of the gradient unit
 
 type
   port_t: 0..NPORTS-1;
@@ -22,6 +23,8 @@ type
   credit_t: 0..NENT;
   len_t: 1..2;
   bursts_t: 0..2;
+  land_t: 0..NLAND-1;
+  lbeat_t: 0..1;
 
   -- Poisoned row, one burst of one or two beats, or two bursts of one
   -- beat on either side of a 4 KB page
@@ -30,18 +33,40 @@ type
   -- Burst held by the memory
   mburst_r: record
     live: boolean;
+    direct: boolean;     -- ghost, a direct read
     ent: ent_t;          -- ghost, the entry it fills
     seq: seq_t;          -- ghost, the row it belongs to
+    slot: land_t;        -- ghost, the landing slot of a direct read
+    beat: lbeat_t;       -- ghost, landing beat of the next beat
     left: len_t;         -- beats still to send
   end;
 
-  -- Row whose bursts wait for the address channel
+  -- Row or direct read whose bursts wait for the address channel
   pend_r: record
     valid: boolean;
+    direct: boolean;
     ent: ent_t;
     seq: seq_t;
+    slot: land_t;
+    beat: lbeat_t;       -- landing beat of the next burst
     bursts: 1..2;        -- still to issue
     len: len_t;
+  end;
+
+  -- Direct read request, gradient unit to issuer
+  drd_r: record
+    valid: boolean;
+    slot: land_t;
+    port: port_t;
+    kind: kind_t;
+  end;
+
+  -- Landing slot of the gradient unit, reserved before its read is asked for
+  land_r: record
+    live: boolean;
+    port: port_t;
+    beats: len_t;
+    got: array [lbeat_t] of boolean;
   end;
 
   -- Allocation message
@@ -66,10 +91,13 @@ type
     gerr: boolean;       -- ghost, the memory sent an error beat for it
   end;
 
-  -- ID-table entry
+  -- ID-table entry. A direct ID names a landing slot in place of an entry.
   idt_r: record
     live: boolean;
+    direct: boolean;
     ent: ent_t;
+    slot: land_t;
+    beat: lbeat_t;
   end;
 
   -- Entry free message
@@ -108,6 +136,11 @@ var
   rel_seq: seq_t;
   tail: ent_t;
 
+  -- Command processor and gradient unit
+  backward: boolean;       -- the job at the barrier is a backward job
+  drd: drd_r;
+  land: array [land_t] of land_r;
+  resets: 0..1;            -- ghost, resets taken
 function next_ent(e: ent_t): ent_t;
 begin
   if e = NENT - 1 then return 0; else return e + 1; endif;
@@ -138,6 +171,40 @@ begin
   return n;
 end;
 
+function live_bursts(p: port_t; direct: boolean): ids_t;
+var n: ids_t;
+begin
+  n := 0;
+  for i: id_t do
+    if mem[p][i].live & mem[p][i].direct = direct then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- A job's completion entry is written hundreds of cycles after its last
+-- RLAST, and an entry or ID comes back to the issuer a few cycles after
+-- its release, so at the barrier the issuer holds every credit.
+function issuer_drained(): boolean;
+begin
+  if entry_credit != NENT | alloc_msg.valid | free_msg.valid then return false; endif;
+  for p: port_t do
+    if pend[p].valid | data_credit[p] != NBEATS | id_credit[p] != NIDS then return false; endif;
+  endfor;
+  return true;
+end;
+
+function direct_idle(): boolean;
+begin
+  if drd.valid then return false; endif;
+  for p: port_t do
+    if pend[p].valid then return false; endif;
+  endfor;
+  for s: land_t do
+    if land[s].live then return false; endif;
+  endfor;
+  return true;
+end;
+
 function busy_ids(p: port_t): ids_t;
 var n: ids_t;
 begin
@@ -148,7 +215,7 @@ begin
   return n;
 end;
 
-startstate
+procedure reset_all();
 begin
   entry_credit := NENT;
   for p: port_t do
@@ -185,12 +252,101 @@ begin
   rel_ptr := 0;
   rel_seq := 0;
   tail := 0;
+  backward := false;
+  undefine drd;
+  drd.valid := false;
+  for s: land_t do
+    undefine land[s];
+    land[s].live := false;
+  endfor;
 end;
+
+startstate
+begin
+  reset_all();
+  resets := 0;
+end;
+
+-- Reset of the engine and its memory. The ghost count allows one, so the
+-- states after it are checked for deadlock without a way out by reset.
+rule "reset with direct reads outstanding"
+  resets = 0 & backward & !direct_idle()
+==>
+begin
+  reset_all();
+  resets := 1;
+end;
+
+-- Barrier of a backward job
+rule "command processor starts a backward job"
+  !backward & issuer_drained()
+==>
+begin
+  backward := true;
+end;
+
+rule "backward job completes"
+  backward & direct_idle() & issuer_drained()
+==>
+begin
+  backward := false;
+end;
+
+-- Gradient unit reserves landing space, then asks for the read
+ruleset s: land_t; p: port_t; k: kind_t do
+  rule "gradient unit asks for a direct read"
+    backward & k != K_POISON & !land[s].live & !drd.valid
+  ==>
+  begin
+    land[s].live := true;
+    land[s].port := p;
+    land[s].beats := (k = K_ONE1 ? 1 : 2);
+    for b: lbeat_t do
+      land[s].got[b] := false;
+    endfor;
+    drd.valid := true;
+    drd.slot := s;
+    drd.port := p;
+    drd.kind := k;
+  end;
+endruleset;
+
+-- Issuer takes a direct read on the row path, with IDs and no entry
+rule "issuer takes a direct read"
+  drd.valid & !pend[drd.port].valid &
+  id_credit[drd.port] >= (drd.kind = K_SPLIT ? 2 : 1)
+==>
+var p: port_t;
+begin
+  p := drd.port;
+  id_credit[p] := id_credit[p] - (drd.kind = K_SPLIT ? 2 : 1);
+  pend[p].valid := true;
+  pend[p].direct := true;
+  undefine pend[p].ent;
+  undefine pend[p].seq;
+  pend[p].slot := drd.slot;
+  pend[p].beat := 0;
+  pend[p].bursts := (drd.kind = K_SPLIT ? 2 : 1);
+  pend[p].len := (drd.kind = K_ONE2 ? 2 : 1);
+  undefine drd;
+  drd.valid := false;
+end;
+
+-- Gradient unit frees a slot once every beat has landed
+ruleset s: land_t do
+  rule "gradient unit frees a landing slot"
+    land[s].live & land[s].got[0] & (land[s].beats = 1 | land[s].got[1])
+  ==>
+  begin
+    undefine land[s];
+    land[s].live := false;
+  end;
+endruleset;
 
 -- Issuer reserves an entry, data-store beats and IDs for the next row
 ruleset p: port_t; k: kind_t do
   rule "issuer reserves a row"
-    entry_credit > 0 & !alloc_msg.valid &
+    !backward & entry_credit > 0 & !alloc_msg.valid &
     (k = K_POISON |
      (!pend[p].valid &
       data_credit[p] >= (k = K_ONE1 ? 1 : 2) &
@@ -212,6 +368,9 @@ ruleset p: port_t; k: kind_t do
       data_credit[p] := data_credit[p] - beats;
       id_credit[p] := id_credit[p] - bursts;
       pend[p].valid := true;
+      pend[p].direct := false;
+      undefine pend[p].slot;
+      undefine pend[p].beat;
       pend[p].ent := alloc_ptr;
       pend[p].seq := alloc_seq;
       pend[p].bursts := bursts;
@@ -248,17 +407,29 @@ end;
 ruleset p: port_t; i: id_t do
   rule "issuer drives a row address"
     pend[p].valid & !id_busy[p][i] &
-    !(alloc_msg.valid & alloc_msg.ent = pend[p].ent)
+    (pend[p].direct | !(alloc_msg.valid & alloc_msg.ent = pend[p].ent))
   ==>
   begin
     assert !mem[p][i].live & !idt[p][i].live & !id_free[p][i] "live ID reissued";
     id_busy[p][i] := true;
     mem[p][i].live := true;
-    mem[p][i].ent := pend[p].ent;
-    mem[p][i].seq := pend[p].seq;
+    mem[p][i].direct := pend[p].direct;
     mem[p][i].left := pend[p].len;
     idt[p][i].live := true;
-    idt[p][i].ent := pend[p].ent;
+    idt[p][i].direct := pend[p].direct;
+    if pend[p].direct then
+      mem[p][i].slot := pend[p].slot;
+      mem[p][i].beat := pend[p].beat;
+      idt[p][i].slot := pend[p].slot;
+      idt[p][i].beat := pend[p].beat;
+      if pend[p].bursts = 2 then
+        pend[p].beat := pend[p].beat + pend[p].len;
+      endif;
+    else
+      mem[p][i].ent := pend[p].ent;
+      mem[p][i].seq := pend[p].seq;
+      idt[p][i].ent := pend[p].ent;
+    endif;
     if pend[p].bursts = 1 then
       undefine pend[p];
       pend[p].valid := false;
@@ -285,12 +456,13 @@ endruleset;
 -- without an error
 ruleset p: port_t; i: id_t; e: boolean do
   rule "memory returns a row beat"
-    mem[p][i].live
+    mem[p][i].live & !mem[p][i].direct
   ==>
   var last: boolean; ent: ent_t;
   begin
     last := (mem[p][i].left = 1);
     assert idt[p][i].live "row beat dropped as stray";
+    assert !idt[p][i].direct "row beat sent to the gradient unit";
     ent := idt[p][i].ent;
     assert ent = mem[p][i].ent & ents[ent].live & ents[ent].seq = mem[p][i].seq
       "beat written to the wrong row";
@@ -310,6 +482,37 @@ ruleset p: port_t; i: id_t; e: boolean do
       mem[p][i].live := false;
     else
       mem[p][i].left := mem[p][i].left - 1;
+    endif;
+  end;
+endruleset;
+
+-- Direct beats pass to the gradient unit with their slot and landing
+-- beat. An error only travels with the beat, so it is not modelled.
+ruleset p: port_t; i: id_t do
+  rule "memory returns a direct beat"
+    mem[p][i].live & mem[p][i].direct
+  ==>
+  var s: land_t; b: lbeat_t;
+  begin
+    assert idt[p][i].live "direct beat dropped as stray";
+    assert idt[p][i].direct "direct beat written to a row";
+    s := idt[p][i].slot;
+    b := idt[p][i].beat;
+    assert s = mem[p][i].slot & b = mem[p][i].beat "direct beat landed in the wrong place";
+    assert land[s].live & land[s].port = p "direct beat without reserved space";
+    assert b < land[s].beats & !land[s].got[b] "direct beat outside its slot or landed twice";
+    land[s].got[b] := true;
+    if mem[p][i].left = 1 then
+      undefine idt[p][i];
+      idt[p][i].live := false;
+      assert !id_free[p][i] "double id free";
+      id_free[p][i] := true;
+      undefine mem[p][i];
+      mem[p][i].live := false;
+    else
+      mem[p][i].left := mem[p][i].left - 1;
+      mem[p][i].beat := b + 1;
+      idt[p][i].beat := b + 1;
     endif;
   end;
 endruleset;
@@ -419,6 +622,20 @@ invariant "busy ids are outstanding"
     id_busy[p][i] = (mem[p][i].live | id_free[p][i])
   endforall endforall;
 
+invariant "direct reads share no port's IDs with row bursts"
+  forall p: port_t do
+    live_bursts(p, true) = 0 | live_bursts(p, false) = 0
+  endforall;
+
+invariant "no row burst in a backward job"
+  !backward | forall p: port_t do live_bursts(p, false) = 0 endforall;
+
+invariant "direct bursts fit their slots"
+  forall p: port_t do forall i: id_t do
+    !mem[p][i].live | !mem[p][i].direct |
+    (land[mem[p][i].slot].live & mem[p][i].beat + mem[p][i].left <= land[mem[p][i].slot].beats)
+  endforall endforall;
+
 invariant "id table follows the memory"
   forall p: port_t do forall i: id_t do
     idt[p][i].live = mem[p][i].live
@@ -426,5 +643,5 @@ invariant "id table follows the memory"
 
 -- From every state the engine can drain, so nothing deadlocks
 liveness "everything can drain"
-  entry_credit = NENT &
+  entry_credit = NENT & direct_idle() &
   forall p: port_t do data_credit[p] = NBEATS & id_credit[p] = NIDS endforall;

@@ -5,6 +5,7 @@ MODEL_CC    ?= cc
 MODEL_BUILD := $(BUILD)/model
 MODELS      := issue_rob_messages rob_release
 MODEL_LIMIT := 300
+MODEL_THREADS ?= 2
 
 .PHONY: model
 model:
@@ -12,7 +13,7 @@ model:
 	@mkdir -p $(MODEL_BUILD)
 	@for m in $(MODELS); do \
 	  echo "model: generating $$m"; \
-	  $(RUMUR) --output $(MODEL_BUILD)/$$m.c model/$$m.m || { echo "FAIL model: $$m does not generate"; exit 1; }; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --output $(MODEL_BUILD)/$$m.c model/$$m.m || { echo "FAIL model: $$m does not generate"; exit 1; }; \
 	  echo "model: compiling $$m"; \
 	  $(MODEL_CC) -O2 -mcx16 -o $(MODEL_BUILD)/$$m $(MODEL_BUILD)/$$m.c -lpthread || \
 	    { echo "FAIL model: $$m does not compile"; exit 1; }; \
