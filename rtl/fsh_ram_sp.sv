@@ -43,15 +43,28 @@ module fsh_ram_sp #(
 
 `ifdef FSH_ASAP7_MACROS
   if (MACRO_MAPPED) begin : g_macro
-    // Tile fakeram7_256x32 by width and depth
-    localparam int MACRO_WIDTH = 32;
+    // Tile 256-bit macros across the width and fakeram7_256x32 columns over the rest
+    localparam int NARROW_WIDTH = 32;
+    localparam int WIDE_WIDTH = 256;
     localparam int MACRO_DEPTH = 256;
     localparam int MACRO_ADDR_W = 8;
+    localparam bit SHALLOW = DEPTH <= 64;
+    localparam int SHALLOW_ADDR_W = 6;
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+    // A shallow array takes one more fakeram7_64x256 in place of more than
+    // four fakeram7_256x32 columns, because the libraries give that macro
+    // less area than five of them.
+    localparam int WIDE_LEFT = WIDTH % WIDE_WIDTH;
+    localparam bit WIDE_ROUND_UP = SHALLOW && WIDE_LEFT > 4 * NARROW_WIDTH;
+    localparam int WIDE_COLS = WIDTH / WIDE_WIDTH + (WIDE_ROUND_UP ? 1 : 0);
+    localparam int NARROW_BITS = WIDE_ROUND_UP ? 0 : WIDE_LEFT;
+    localparam int NARROW_COLS = (NARROW_BITS + NARROW_WIDTH - 1) / NARROW_WIDTH;
+    localparam int COLS = WIDE_COLS + NARROW_COLS;
+    localparam int TILE_WIDTH = WIDE_COLS * WIDE_WIDTH + NARROW_COLS * NARROW_WIDTH;
+
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int TILE_WIDTH = COLS * MACRO_WIDTH;
     localparam int TILE_ADDR_W = ADDR_W + MACRO_ADDR_W;
 
     logic [TILE_ADDR_W-1:0] tile_addr;
@@ -110,16 +123,42 @@ module fsh_ram_sp #(
     assign row_ce_pin    = DIRECT_SELECT ? row_ce : row_ce_s0n;
     assign tile_word_pin = DIRECT_SELECT ? tile_word : tile_word_s0n;
 
+    // Place the wide columns first and the narrow ones above them
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeram7_256x32 u_macro (
-            .clk    (clk),
-            .ce_in  (row_ce_pin[row]),
-            .we_in  (we_s0n),
-            .addr_in(tile_word_pin),
-            .wd_in  (tile_wdata_s0n[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        localparam bit WIDE = col < WIDE_COLS;
+        localparam int COL_WIDTH = WIDE ? WIDE_WIDTH : NARROW_WIDTH;
+        localparam int COL_LSB =
+            WIDE ? col * WIDE_WIDTH : WIDE_COLS * WIDE_WIDTH + (col - WIDE_COLS) * NARROW_WIDTH;
+
+        if (!WIDE) begin : g_narrow
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce_pin[row]),
+              .we_in  (we_s0n),
+              .addr_in(tile_word_pin),
+              .wd_in  (tile_wdata_s0n[COL_LSB+:COL_WIDTH]),
+              .rd_out (tile_rdata[row][COL_LSB+:COL_WIDTH])
+          );
+        end else if (SHALLOW) begin : g_shallow
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce_pin[row]),
+              .we_in  (we_s0n),
+              .addr_in(tile_word_pin[SHALLOW_ADDR_W-1:0]),
+              .wd_in  (tile_wdata_s0n[COL_LSB+:COL_WIDTH]),
+              .rd_out (tile_rdata[row][COL_LSB+:COL_WIDTH])
+          );
+        end else begin : g_wide
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce_pin[row]),
+              .we_in  (we_s0n),
+              .addr_in(tile_word_pin),
+              .wd_in  (tile_wdata_s0n[COL_LSB+:COL_WIDTH]),
+              .rd_out (tile_rdata[row][COL_LSB+:COL_WIDTH])
+          );
+        end
       end : g_col
     end : g_row
 

@@ -5,7 +5,8 @@ TESTS += macros top-macros
 MACROS_DIR    := dv/macros
 MACROS_BUILD  := $(BUILD)/macros
 MACROS_SEEDS  := 1 2
-MACROS_MODELS := $(MACROS_DIR)/fakeram7_256x32.sv $(MACROS_DIR)/fakeregfile_128x64.sv
+MACROS_NAMES  := fakeram7_256x32 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
+MACROS_MODELS := $(addprefix $(MACROS_DIR)/,$(addsuffix .sv,$(MACROS_NAMES)))
 MACROS_DEFINE := +define+FSH_ASAP7_MACROS
 MACROS_RTL    := rtl/fsh_ram_sp.sv rtl/fsh_ram_1r1w.sv
 MACROS_CHK    := dv/chk/fsh_ram_sp_chk.sv dv/chk/fsh_ram_1r1w_chk.sv
@@ -37,12 +38,12 @@ test-macros:
 	    > $(MACROS_BUILD)/$$kind/build.log 2>&1 || \
 	    { cat $(MACROS_BUILD)/$$kind/build.log; echo "FAIL macros: build, $$kind"; exit 1; }; \
 	done
-	@echo "macros: checking that the asap7 build instantiates both macros"
+	@echo "macros: checking that the asap7 build instantiates every macro"
 	@$(VERILATOR) --json-only --json-only-output $(MACROS_BUILD)/asap7/tb_macros.json --timing \
 	  --top-module tb_macros $(MACROS_FLAGS_asap7) $(MACROS_RTL) $(MACROS_CHK) $(MACROS_TB) \
 	  > $(MACROS_BUILD)/asap7/json.log 2>&1 || \
 	  { cat $(MACROS_BUILD)/asap7/json.log; echo "FAIL macros: elaboration"; exit 1; }
-	@for macro in fakeram7_256x32 fakeregfile_128x64; do \
+	@for macro in $(MACROS_NAMES); do \
 	  grep -q "\"modName\":\"$$macro\"" $(MACROS_BUILD)/asap7/tb_macros.json || \
 	    { echo "FAIL macros: no $$macro in the asap7 build"; exit 1; }; \
 	done

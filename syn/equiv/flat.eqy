@@ -3,13 +3,13 @@
 # Map the small register arrays to flops, so that their words match by name
 # whatever order the read ports were elaborated in
 [gold]
-read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
+read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeram7_256x256.sv @MACROS@/fakeram7_64x256.sv @MACROS@/fakeregfile_128x64.sv
 read_slang -D FSH_ASAP7_MACROS --dir-prefix @GOLD@/ -f @GOLD@/rtl/fsh.f --top fsh_flat -G ARRAY_N=16 -G D_MAX=256 -G F_MAX=64
 prep -top fsh_flat
 memory_map
 
 [gate]
-read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeregfile_128x64.sv
+read_verilog -sv -lib @MACROS@/fakeram7_256x32.sv @MACROS@/fakeram7_256x256.sv @MACROS@/fakeram7_64x256.sv @MACROS@/fakeregfile_128x64.sv
 read_slang -D FSH_ASAP7_MACROS --dir-prefix @GATE@/ -f @GATE@/rtl/fsh.f --top fsh_flat -G ARRAY_N=16 -G D_MAX=256 -G F_MAX=64
 prep -top fsh_flat
 memory_map
