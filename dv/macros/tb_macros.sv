@@ -2,32 +2,49 @@
 
 module tb_macros;
 
-  // Word width and depth of every wrapper instance in the default, small and
-  // mid builds, and one deeper array that spans three macro rows
+  // Word width, depth and read select of every wrapper instance in the
+  // default, small and mid builds, then arrays that reach the other tilings
+  // of the single-port wrapper
   typedef struct packed {
     int width;
     int depth;
+    bit direct;
   } shape_t;
 
-  localparam int SHAPES = 17;
+  localparam int SHAPES = 32;
   localparam shape_t SHAPE[SHAPES] = '{
-      '{72, 256},
-      '{32, 256},
-      '{144, 16},
-      '{144, 80},
-      '{512, 128},
-      '{113, 256},
-      '{99, 128},
-      '{83, 128},
-      '{64, 256},
-      '{64, 128},
-      '{53, 256},
-      '{50, 256},
-      '{48, 128},
-      '{45, 256},
-      '{7, 256},
-      '{173, 4},
-      '{40, 600}
+      '{32, 256, 0},
+      '{62, 256, 0},
+      '{72, 256, 0},
+      '{576, 256, 1},
+      '{62, 128, 0},
+      '{72, 128, 0},
+      '{144, 16, 0},
+      '{576, 128, 1},
+      '{62, 64, 0},
+      '{72, 64, 0},
+      '{144, 80, 0},
+      '{576, 64, 1},
+      '{7, 512, 0},
+      '{45, 256, 0},
+      '{48, 128, 0},
+      '{50, 256, 0},
+      '{55, 512, 0},
+      '{64, 128, 0},
+      '{64, 512, 0},
+      '{83, 128, 0},
+      '{99, 128, 0},
+      '{113, 256, 0},
+      '{177, 4, 0},
+      '{216, 32, 0},
+      '{512, 128, 0},
+      '{40, 600, 0},
+      '{768, 300, 1},
+      '{288, 600, 0},
+      '{480, 256, 0},
+      '{512, 64, 0},
+      '{480, 40, 1},
+      '{144, 48, 0}
   };
   localparam time TIMEOUT = 5ms;
 
@@ -39,8 +56,9 @@ module tb_macros;
 
   for (genvar shape = 0; shape < SHAPES; shape++) begin : g_shape
     tb_ram #(
-        .WIDTH(SHAPE[shape].width),
-        .DEPTH(SHAPE[shape].depth)
+        .WIDTH        (SHAPE[shape].width),
+        .DEPTH        (SHAPE[shape].depth),
+        .DIRECT_SELECT(SHAPE[shape].direct)
     ) u_ram (
         .clk   (clk),
         .done  (done[shape]),

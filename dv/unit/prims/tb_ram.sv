@@ -1,8 +1,9 @@
 // RAM wrapper tests against array models
 
 module tb_ram #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 16,
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 16,
+    parameter bit DIRECT_SELECT = 1'b0,
     parameter int CYCLES = 10000
 ) (
     input  logic clk,
@@ -32,8 +33,9 @@ module tb_ram #(
   logic [ WIDTH-1:0] tp_rd_data;
 
   fsh_ram_sp #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH        (WIDTH),
+      .DEPTH        (DEPTH),
+      .DIRECT_SELECT(DIRECT_SELECT)
   ) u_sp (
       .clk  (clk),
       .rst_n(rst_n),
@@ -69,6 +71,7 @@ module tb_ram #(
   int sp_holds;
   int tp_holds;
   int sp_read_after_write;
+  int sp_pairs[2][2][2];
   int tp_read_after_write;
   int tp_same_cycle;
   int sp_undefined_reads;
@@ -102,6 +105,10 @@ module tb_ram #(
     logic [ADDR_W-1:0] tp_last_addr;
     logic [ADDR_W-1:0] sp_dropped_addr;
     logic [ADDR_W-1:0] sp_first_addr;
+    logic sp_prev_en;
+    logic sp_prev_we;
+    logic [ADDR_W-1:0] sp_prev_addr;
+    int pick;
     done = 1'b0;
     errors = 0;
     sp_reads = 0;
@@ -109,6 +116,10 @@ module tb_ram #(
     sp_holds = 0;
     tp_holds = 0;
     sp_read_after_write = 0;
+    sp_pairs = '{default: 0};
+    sp_prev_en = 1'b0;
+    sp_prev_we = 1'b0;
+    sp_prev_addr = '0;
     tp_read_after_write = 0;
     tp_same_cycle = 0;
     sp_undefined_reads = 0;
@@ -150,7 +161,10 @@ module tb_ram #(
       end else begin
         sp_en = ($urandom_range(99) < 70);
         sp_we = ($urandom_range(99) < 40);
-        sp_addr = ($urandom_range(99) < 25) ? sp_last_addr : random_addr();
+        pick = $urandom_range(99);
+        if (pick < 20) sp_addr = sp_last_addr;
+        else if (pick < 40) sp_addr = sp_prev_addr;
+        else sp_addr = random_addr();
         tp_wr_en = ($urandom_range(99) < 50);
         tp_wr_addr = random_addr();
         tp_rd_en = ($urandom_range(99) < 60);
@@ -270,6 +284,10 @@ module tb_ram #(
         tp_holds++;
       end
       if (tp_wr_en) tp_model[tp_wr_addr] = tp_wr_data;
+      if (sp_en && sp_prev_en) sp_pairs[sp_prev_we][sp_we][sp_addr == sp_prev_addr]++;
+      sp_prev_en = sp_en;
+      sp_prev_we = sp_we;
+      sp_prev_addr = sp_addr;
       sp_wrote = sp_en && sp_we;
       tp_wrote = tp_wr_en;
       if (sp_wrote) sp_last_addr = sp_addr;
@@ -286,11 +304,23 @@ module tb_ram #(
     if (sp_reads == 0 || tp_reads == 0 || sp_holds == 0 || tp_holds == 0 ||
         sp_read_after_write == 0 || tp_read_after_write == 0 || tp_same_cycle == 0)
       error("coverage hole");
+
+    // Require every pair of back-to-back requests, to one word and to two
+    foreach (sp_pairs[first, second, same]) begin
+      if (sp_pairs[first][second][same] == 0 && (same != 0 || DEPTH > 1))
+        error($sformatf("no sp %s after a %s to %s word", (second != 0) ? "write" : "read",
+                        (first != 0) ? "write" : "read", (same != 0) ? "the same" : "another"));
+    end
+
     if (sp_sweep_reads != DEPTH - ((DEPTH > 1) ? 1 : 0) || (DEPTH > 1 && sp_undefined_reads == 0))
       error($sformatf("read-back after the reset between the edges checked %0d words",
                       sp_sweep_reads));
     $display("ram W=%0d D=%0d: sp %0d reads, %0d after a write", WIDTH, DEPTH, sp_reads,
              sp_read_after_write);
+    $display("ram W=%0d D=%0d: sp back to back on one word RR %0d RW %0d WR %0d WW %0d", WIDTH,
+             DEPTH, sp_pairs[0][0][1], sp_pairs[0][1][1], sp_pairs[1][0][1], sp_pairs[1][1][1]);
+    $display("ram W=%0d D=%0d: sp back to back on two words RR %0d RW %0d WR %0d WW %0d", WIDTH,
+             DEPTH, sp_pairs[0][0][0], sp_pairs[0][1][0], sp_pairs[1][0][0], sp_pairs[1][1][0]);
     $display("ram W=%0d D=%0d: sp reset in a write to word %0d, %0d words read back", WIDTH,
              DEPTH, sp_dropped_addr, sp_sweep_reads);
     $display("ram W=%0d D=%0d: 1r1w %0d reads, %0d after a write, %0d in the write cycle", WIDTH,
