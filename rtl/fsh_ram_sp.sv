@@ -60,8 +60,8 @@ module fsh_ram_sp #(
     localparam int WIDE_COLS = WIDTH / WIDE_WIDTH + (WIDE_ROUND_UP ? 1 : 0);
     localparam int NARROW_BITS = WIDE_ROUND_UP ? 0 : WIDE_LEFT;
     localparam int NARROW_COLS = (NARROW_BITS + NARROW_WIDTH - 1) / NARROW_WIDTH;
-    localparam int COLS = WIDE_COLS + NARROW_COLS;
-    localparam int TILE_WIDTH = WIDE_COLS * WIDE_WIDTH + NARROW_COLS * NARROW_WIDTH;
+    localparam int NARROW_LSB = WIDE_COLS * WIDE_WIDTH;
+    localparam int TILE_WIDTH = NARROW_LSB + NARROW_COLS * NARROW_WIDTH;
 
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -125,40 +125,37 @@ module fsh_ram_sp #(
 
     // Place the wide columns first and the narrow ones above them
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      for (genvar col = 0; col < COLS; col++) begin : g_col
-        localparam bit WIDE = col < WIDE_COLS;
-        localparam int COL_WIDTH = WIDE ? WIDE_WIDTH : NARROW_WIDTH;
-        localparam int COL_LSB =
-            WIDE ? col * WIDE_WIDTH : WIDE_COLS * WIDE_WIDTH + (col - WIDE_COLS) * NARROW_WIDTH;
-
-        if (!WIDE) begin : g_narrow
-          fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (row_ce_pin[row]),
-              .we_in  (we_s0n),
-              .addr_in(tile_word_pin),
-              .wd_in  (tile_wdata_s0n[COL_LSB+:COL_WIDTH]),
-              .rd_out (tile_rdata[row][COL_LSB+:COL_WIDTH])
-          );
-        end else if (SHALLOW) begin : g_shallow
+      for (genvar col = 0; col < WIDE_COLS; col++) begin : g_wide_col
+        if (SHALLOW) begin : g_shallow
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (row_ce_pin[row]),
               .we_in  (we_s0n),
               .addr_in(tile_word_pin[SHALLOW_ADDR_W-1:0]),
-              .wd_in  (tile_wdata_s0n[COL_LSB+:COL_WIDTH]),
-              .rd_out (tile_rdata[row][COL_LSB+:COL_WIDTH])
+              .wd_in  (tile_wdata_s0n[col*WIDE_WIDTH+:WIDE_WIDTH]),
+              .rd_out (tile_rdata[row][col*WIDE_WIDTH+:WIDE_WIDTH])
           );
-        end else begin : g_wide
+        end else begin : g_deep
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (row_ce_pin[row]),
               .we_in  (we_s0n),
               .addr_in(tile_word_pin),
-              .wd_in  (tile_wdata_s0n[COL_LSB+:COL_WIDTH]),
-              .rd_out (tile_rdata[row][COL_LSB+:COL_WIDTH])
+              .wd_in  (tile_wdata_s0n[col*WIDE_WIDTH+:WIDE_WIDTH]),
+              .rd_out (tile_rdata[row][col*WIDE_WIDTH+:WIDE_WIDTH])
           );
         end
+      end : g_wide_col
+
+      for (genvar col = 0; col < NARROW_COLS; col++) begin : g_col
+        fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .ce_in  (row_ce_pin[row]),
+            .we_in  (we_s0n),
+            .addr_in(tile_word_pin),
+            .wd_in  (tile_wdata_s0n[NARROW_LSB+col*NARROW_WIDTH+:NARROW_WIDTH]),
+            .rd_out (tile_rdata[row][NARROW_LSB+col*NARROW_WIDTH+:NARROW_WIDTH])
+        );
       end : g_col
     end : g_row
 
