@@ -279,8 +279,27 @@ Every RAM sits behind ``fsh_ram_sp`` (one port) or ``fsh_ram_1r1w`` (one
 read and one write port). Read data arrives in the cycle after the read and
 holds until the next read. In simulation both hold flop arrays. When
 ``FSH_ASAP7_MACROS`` is defined, as in synthesis and layout, an array over
-4,096 bits is tiled from ``fakeram7_256x32`` or ``fakeregfile_128x64``
-macros, and smaller ones stay in flops.
+4,096 bits is tiled from ASAP7 macros, and smaller ones stay in flops.
+``fsh_ram_1r1w`` tiles ``fakeregfile_128x64``. ``fsh_ram_sp`` tiles the
+macros below, with one row of macros for every 256 words.
+
+=====================  ==========================================================
+Macro                  Columns it takes in ``fsh_ram_sp``
+=====================  ==========================================================
+``fakeram7_256x256``   every whole 256 bits of the width, in arrays over 64 words
+``fakeram7_64x256``    every whole 256 bits of the width, in arrays of up to 64
+                       words, and the bits left over when they exceed 128
+``fakeram7_256x32``    the other bits left over, 32 to a column
+=====================  ==========================================================
+
+The three macros have the same pins apart from the address width (8 bits,
+or 6 bits for ``fakeram7_64x256``) and the same timing. In the libraries
+``fakeram7_64x256`` has more than twice the area per bit of the other two,
+but less area than the five or more ``fakeram7_256x32`` columns that it
+replaces in a shallow array. The cache's data bank (576 bits by 256 words
+in the default build) is 2 ``fakeram7_256x256`` and 2 ``fakeram7_256x32``
+macros. The scratchpad's banks and the cache's tag and side stores take
+only ``fakeram7_256x32`` columns in the shipped builds.
 
 The macro branch of ``fsh_ram_1r1w`` registers every write for one cycle, so
 a read of the word being written in the same cycle returns the old word, as

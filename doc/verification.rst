@@ -819,6 +819,58 @@ therefore checks the issuer against the reorder buffer, not the row size
 itself. The row size is checked by ``test-idx``, which compares the beat
 count of every row request with its model, and by ``fp8_4k_rows``.
 
+RAM wrappers on the macro models
+--------------------------------
+
+``make test-macros`` runs ``tb_macros``, which instantiates ``tb_ram`` once
+for each array shape. ``tb_ram`` drives both wrappers of that shape and
+compares them with arrays of its own. The testbench is built twice, once
+with the flop arrays and once with ``FSH_ASAP7_MACROS`` and the macro
+models of ``dv/macros/``, and each build runs seeds 1 and 2. A macro model
+writes the whole word or reads it, and it puts random data on its output
+after a cycle without a read, so a wrapper that expects the macro output to
+hold fails.
+
+The shapes are every wrapper instance of the default, small and mid builds
+and the arrays below, which reach the other tilings of ``fsh_ram_sp``.
+
+=================  =========  =============================================
+Width by depth     Select     Macros
+=================  =========  =============================================
+576 by 256, 128    direct     2 ``fakeram7_256x256``, 2 ``fakeram7_256x32``
+576 by 64          direct     2 ``fakeram7_64x256``, 2 ``fakeram7_256x32``
+512 by 128         copies     2 ``fakeram7_256x256``
+768 by 300         direct     3 ``fakeram7_256x256`` in each of 2 rows
+288 by 600         copies     1 ``fakeram7_256x256`` and 1 ``fakeram7_256x32``
+                              in each of 3 rows
+480 by 256         copies     1 ``fakeram7_256x256``, 7 ``fakeram7_256x32``
+512 by 64          copies     2 ``fakeram7_64x256``
+480 by 40          direct     2 ``fakeram7_64x256``
+144 by 48          copies     1 ``fakeram7_64x256``
+72 by 64           copies     3 ``fakeram7_256x32``
+40 by 600          copies     2 ``fakeram7_256x32`` in each of 3 rows
+=================  =========  =============================================
+
+Each shape first writes every word, then runs 10,000 cycles of random
+requests, a fifth of them to the word last written and a fifth to the word
+of the cycle before. The single-port wrapper is checked on every read, and
+its read data must hold until the next read. The run fails unless each
+pair of back-to-back requests (read or write after read or write) occurred
+on one word and on two words. The 1R1W wrapper must also see a read and a
+write of one word in the same cycle. A reset is asserted once in mid-traffic
+and once between the falling and the rising edge of a write, and every word
+is read back after the second.
+
+The target also lints the three builds with the macros (Verilator ``-Wall``
+and slang) and checks that the elaborated testbench instantiates each of
+the four macros. It does not count the macros of each shape. The counts in
+the table above were read from the elaborated testbench once. Note that
+simulation has no delays, so the falling-edge copies and ``DIRECT_SELECT``
+give the same results here. Their timing is checked by ``make synth``.
+
+``make test-top-macros`` builds ``tb_top`` on the default build with the
+macro models and runs ``first_fp32_f2`` and one random job.
+
 Pinned hot-row cache
 ====================
 
@@ -1392,6 +1444,8 @@ engine's entry state register, which holds only listed states. The two
 missed branches of the primitives are the direct read-select arms of the
 RAM wrapper (``DIRECT_SELECT``), which only the cache's data banks take and
 only on the macro models, and ``test-top-macros`` runs without coverage.
+``test-macros`` has since added arrays with ``DIRECT_SELECT``, and the
+coverage has not been measured again.
 None of these points is excluded. The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
 the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
