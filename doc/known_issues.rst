@@ -79,6 +79,10 @@ Timing and sign-off
        length of the full-width read and write buses, which synthesis times
        at full size (+297.2 ps, ``make synth-fsh_spad``). Smaller D_MAX and
        F_MAX alone would put the RAMs under 4,096 bits, so they become flops.
+       Every one of these runs tiled the banks from ``fakeram7_256x32``
+       only. The banks now take ``fakeram7_256x256`` columns, which gives 8
+       macros at LANES 32 and 16 at 64 lanes, and no run has been made with
+       that mapping yet.
    * - The netlist checks cover two runs
      - ``make gate`` (reset from X and the first top-level job) passes on the
        ``fsh_rob_bagq`` and ``fsh_ow`` layouts. ``make gate-top`` fails to
@@ -375,7 +379,8 @@ closure still lacks.
      - ``hot_lookup``, ``hot_fill``, ``idx_row``, ``idx_bag``, ``issue``,
        ``rob_win`` and ``ow`` have layouts on the sources with the cache. The data store's
        first run failed detailed placement of a repair buffer between two of
-       its 72 macros, its second run with wider halos failed macro placement
+       its 72 macros, which the banks had before they took
+       ``fakeram7_256x256`` columns (16 macros now), its second run with wider halos failed macro placement
        because the macros no longer fitted the die, and its third run at 25%
        utilization has not finished. The tag store's first run was stopped
        in detailed routing after over an hour with thousands of violations

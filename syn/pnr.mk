@@ -35,7 +35,8 @@ PNR_DESIGN_ia        = fsh_ia
 PNR_PARAMS_ia        = ARRAY_N 2 D_MAX 16 F_MAX 6
 PNR_DESIGN_spad      = fsh_spad
 # The scratchpad keeps 32 of its 64 lanes, half of every RAM word, because
-# its full width needs over 22 GB to route.
+# its full width needed over 22 GB to route when its banks held 72
+# fakeram7_256x32 macros.
 PNR_PARAMS_spad      = ARRAY_N 2 D_MAX 256 F_MAX 64 LANES 32
 # The scratchpad macros line the die edges with their pins facing the
 # channels between them. The channels are made wider than the blockage, so a
@@ -88,11 +89,12 @@ PNR_HALO_hot_tags    = 6 6
 PNR_UTIL_hot_tags    = 30
 PNR_DESIGN_hot_data  = fsh_hot_data
 PNR_PARAMS_hot_data  =
-# A repair buffer between two of the data store's 72 macros finds no site
-# with the default halo, so the channels are widened as in the read port
+# Widen the channels and lower the utilization as for the read port. They
+# were set when the data store held 72 fakeram7_256x32 macros, where a repair
+# buffer between two macros found no site with the default halo and the
+# macros with these halos did not fit the default die. It now holds 16.
 PNR_HALO_hot_data    = 6 6
 PNR_BLOCKAGE_hot_data = 1
-# With those halos the 72 macros no longer fit the default die
 PNR_UTIL_hot_data    = 25
 PNR_DESIGN_hot_fill  = fsh_hot_fill
 PNR_PARAMS_hot_fill  =

@@ -37,8 +37,9 @@ the reference model bit for bit:
 | mid | 2 read ports, 16 IDs a port, 8 by 8 array, D_MAX 128, F_MAX 40, cache of 64 sets, 2 ways, 256 beats | tested only |
 
 The RAM wrappers map every array over 4,096 bits to ASAP7 macros
-(`fakeram7_256x32` and `fakeregfile_128x64`) when `FSH_ASAP7_MACROS` is
-defined, which synthesis and layout do. Simulation uses the behavioural
+(`fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_256x32` and
+`fakeregfile_128x64`) when `FSH_ASAP7_MACROS` is defined, which synthesis
+and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
 Release 1.0 has every feature in the table below except the FP8 tables and
@@ -47,7 +48,7 @@ later features. The cache meets its gather target after the row table was
 enlarged from 256 to 512 entries (see Measured results), and the four
 targets of release 1.0 were measured again on the sources with it. It meets
 setup at 400 MHz after synthesis, and so does the top linked with it from
-current unit netlists. Its closure is not complete: of its four parts only
+unit netlists made before its data store took the 256-bit-wide macros. Its closure is not complete: of its four parts only
 the lookup stage and the fill engine are laid out, the layouts of the units
 it changed are not all redone, the fill engine's part of its proofs is
 bounded, and its mutant rows are few.
@@ -112,7 +113,7 @@ top is linked from the unit netlists.
 |---|---|---|---|---|---|---|
 | `fsh_cmd` | 36,287 | 0 | 3,354 | 1374.6 | `make synth-fsh_cmd` | current |
 | `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | current |
-| `fsh_hot` | 87,787 | 96 | 11,221 | 345.0 | `make synth-fsh_hot` | current |
+| `fsh_hot` | 87,503 | 40 | 10,911 | 312.1 | `make synth-fsh_hot` | current, with the wide macros |
 | `fsh_issue` | 9,279 | 0 | 616 | 1472.9 | `make synth-fsh_issue` | current |
 | `fsh_rob` | 164,672 | 84 | 19,736 | 349.3 | `make synth-fsh_rob` | current |
 | `fsh_deq` (from parts) | 319,715 | 0 | 28,303 | 1260.6 | `make synth-fsh_deq` | current |
@@ -121,13 +122,25 @@ top is linked from the unit netlists.
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` | release 1.0 |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` | release 1.0 |
 | `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0 |
-| `fsh_top` (linked) | 2,479,800 | 344 | 229,528 | 513.5 | `make synth-fsh_top SYN_RELINK=1` | current, linked from the unit netlists above |
+| `fsh_top` (linked) | 2,479,800 | 344 | 229,528 | 513.5 | `make synth-fsh_top SYN_RELINK=1` | linked from the unit netlists above, before the wide macros |
 
 The rows on current sources were synthesized and timed one or two at a
 time on the sources with the cache, the issuer and the reorder buffer with
 the 512-entry row table, which adds 20,372 cells and 8 macros to the
 reorder buffer. The rows of the pooling unit, the interaction array, the
 flatten unit and the output writer give their runs on release 1.0.
+
+`fsh_ram_sp` tiles every whole 256 bits of an array's width with
+`fakeram7_256x256` (`fakeram7_64x256` in arrays of up to 64 words) and
+only the rest with `fakeram7_256x32`, as the microarchitecture's section on
+the RAM wrappers describes. In the default build this changes the cache's
+data store alone, whose four 576-bit banks now take 16 macros instead of
+72, so `fsh_hot` is the only unit synthesized again with it. The other
+units' single-port arrays are narrower than 256 bits, and `fsh_ram_1r1w`
+is unchanged. The cache's worst path is the same as before with 32.9 ps
+less slack, and the cause of the difference was not examined. The top was
+not linked again with the new mapping, so its row still holds the cache's
+72 `fakeram7_256x32` data macros.
 
 The top was linked with the cache from the current unit netlists (the
 units above, and netlists of the pooling unit, the interaction array, the
@@ -228,13 +241,18 @@ laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
 before the cache, before the 512-entry row table or before the poison flags
 were laid out on sources that the pinned hot-row cache, the enlarged row
 table or the scratchpad's poison flags for a cache double error have since
-changed, and their figures are out of date. The runs marked current whose
+changed, and their figures are out of date. The runs marked laid out with
+the old mapping hold single-port arrays that now map to the 256-bit-wide
+macros (see Synthesis), so their macro counts and figures are out of date as
+well. The runs marked current whose
 own files are unchanged still import the package files, which changed with
 the cache, and no proof covers them yet.
 
-The cache is laid out as its four parts. The data store's first run
-(`hot_data`) stopped in global routing, because the timing repair placed a
-buffer between two of its 72 macros where no site was free. Its second run,
+The cache is laid out as its four parts. The data store's runs below were
+made with the old mapping of its banks, 72 `fakeram7_256x32` macros in
+place of the present 8 `fakeram7_256x256` and 8 `fakeram7_256x32`. Its
+first run (`hot_data`) stopped in global routing, because the timing repair
+placed a buffer between two of its 72 macros where no site was free. Its second run,
 with 6 µm halos and a 1 µm blockage (`PNR_HALO_hot_data` and
 `PNR_BLOCKAGE_hot_data` in `syn/pnr.mk`), stopped in macro placement
 because the macros with their halos no longer fitted the die, and its third
@@ -266,7 +284,7 @@ its layout before the cache.
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
 | `cmd` | `fsh_cmd` | default build | 34,547 | 0 | 5162.6 | 1101.9 | 44.3 | 1325.3 | 36.9 | 0 | 0 | 73 | before the cache |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags, laid out with the old mapping |
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,252 | 0 | 1224.3 | 1165.7 | 50.6 | 1587.7 | 29.9 | 0 | 0 | 58 | earlier, with the cache, proved unchanged |
 | `hot_fill` | `fsh_hot_fill` | none | 15,308 | 4 | 3296.8 | 668.5 | 47.6 | 718.6 | 27.4 | 0 | 0 | 121 | earlier, with the cache, proved unchanged |
 
@@ -401,7 +419,7 @@ coverage.
 | Test group | Covers |
 |---|---|
 | `test-prims` | SECDED (every single and double flip), FIFO, skid buffer, arbiter, RAM wrappers, reset synchronizer |
-| `test-macros`, `test-top-macros` | RAM wrappers on the macro models at every size the builds use, lint with the macros, and the first job and one random job of the top level on the macros |
+| `test-macros`, `test-top-macros` | RAM wrappers on the macro models at every size the builds use and at every tiling of the single-port wrapper, lint with the macros, and the first job and one random job of the top level on the macros |
 | `test-fp` | FP32 add and multiply, BF16 product, the FP32 by byte product of the dequantizer and the conversions against NumPy and ml-dtypes, corner classes and 200,000 random vectors per operator |
 | `test-cmd` | registers, ring, descriptor checks, jobs in flight, completion queue full, exact start stamps, stop and idle, reset in mid-traffic |
 | `test-idx` | bag and row-request streams against a model, every offset and index error rule, long bags, reciprocals, the row-request rate |
