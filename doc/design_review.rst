@@ -307,3 +307,78 @@ and row burst. The last column says what those runs gave on the design.
        the item's width and the reserved target), with the cache counters,
        the ``ECC_UE`` poison and the parity misses read from memory.
      - passes on both builds
+
+Backward scatter-add
+====================
+
+The plan for the backward scatter-add was reviewed by one reviewer, who had
+only the requirements and the plan. Each covering case runs in
+``test-top-grad`` against the reference model, which predicts every row
+write in order, the final memory image, the completion entry and the
+counters, and the testbench checks that no read of a row starts before the
+write response of its earlier write. The last column says what those runs
+gave on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 27 20 15
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - D = 128, groups of about 64 rows. Waiting for every write response
+       of group k before the first row read of group k + 1 leaves the write
+       port idle for the read latency plus the write response latency after
+       every group, about 1.4 to 1.8 times the beats written against the
+       1.1 target.
+     - missed target
+     - The next group's row reads start at once. Only a read whose row
+       address matches a write still waiting for its write response is
+       held, by an address compare against the writes in flight.
+     - ``grad_read_hold`` and ``grad_read_hold_mid`` (rows in consecutive
+       groups, write responses held 400 cycles, reads returned at once),
+       the read hold in the pipeline model (``make model``), and the
+       throughput run of the closure, which is not yet measured.
+     - ordering passes on the three builds, throughput not measured
+   * - Two bits flipped in a new entry's word are found when the next
+       contribution reads it, but the sum is written back with fresh check
+       bits, so the flush decodes a clean word and writes a wrong row with
+       no error.
+     - wrong result
+     - An uncorrectable error in the read-add-write loop sets a poison flag
+       of the entry. A poisoned entry's row is not written and reports
+       ``ECC_UE``.
+     - ``grad_inject`` (two bits into a word hit again before the flush,
+       and into one that is not).
+     - passes on the default and small builds
+   * - Request i closes the group because its set is full, and request
+       i + 1, a hit on row X of the closing group, has already read the
+       closed half's tags. It adds into the closed group, so X gets
+       fp32(G + fp32(a + c)) where the rule gives fp32(fp32(G + a) + c).
+     - wrong result
+     - On a close, the requests past the tag read are squashed and replayed
+       against the new half.
+     - ``grad_close_hit`` and ``grad_close_hit_mid`` (a close by a full set
+       followed by a hit on the closing group at every distance up to five
+       lookups), and the close and replay in the pipeline model.
+     - passes on the three builds
+   * - D not a multiple of 64. A new entry that writes only its elements
+       below D leaves the codewords above D unwritten, and after reset they
+       decode as uncorrectable and drop the row with ``ECC_UE``.
+     - wrong result
+     - A new entry writes whole words, with encoded zeros above D.
+     - ``grad_every_d`` (every D from 16 to ``D_MAX`` from random initial
+       RAM state, with the accumulator ECC counters required to stay zero).
+     - passes on the three builds
+   * - Unpinning every pinned row that a backward job writes frees its way
+       but not its beats, which only unpin-all returns, so a table kept
+       pinned through training fills the cache after one step.
+     - minor
+     - Write-update: the flush also writes the new row into the pinned
+       entry's beats with fresh check bits, and the entry stays pinned.
+     - ``grad_pinned`` and ``grad_pinned_small`` (rows pinned until the
+       cache is full, three backward steps, each followed by a gather that
+       hits them with no row burst and reads the new values).
+     - passes on the default and small builds
