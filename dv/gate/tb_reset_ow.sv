@@ -14,6 +14,10 @@ module tb_reset_ow;
   osample_t                     flat_ow_sample = 'x;
   logic                         flat_ow_rd_valid = 1'b0;
   logic     [   AXI_DATA_W-1:0] flat_ow_rd_data = 'x;
+  logic                         grad_ow_beat_valid = 1'b0;
+  gwbeat_t                      grad_ow_beat = 'x;
+  logic                         grad_ow_end_valid = 1'b0;
+  gend_t                        grad_ow_end = 'x;
   logic                         m_axi_wr_awready = 1'b0;
   logic                         m_axi_wr_wready = 1'b0;
   logic                         m_axi_wr_bvalid = 1'b0;
@@ -28,6 +32,9 @@ module tb_reset_ow;
   wire      [   OUT_BEAT_W-1:0] ow_flat_rd_beat;
   wire                          ow_flat_free_valid;
   wire                          ow_flat_free_slot;
+  wire                          ow_grad_beat_ready;
+  wire                          ow_grad_end_ready;
+  wire                          ow_grad_row_done;
   wire                          m_axi_wr_awvalid;
   wire      [       ADDR_W-1:0] m_axi_wr_awaddr;
   wire      [     AXI_ID_W-1:0] m_axi_wr_awid;
@@ -59,6 +66,13 @@ module tb_reset_ow;
       .flat_ow_rd_data     (flat_ow_rd_data),
       .ow_flat_free_valid  (ow_flat_free_valid),
       .ow_flat_free_slot   (ow_flat_free_slot),
+      .grad_ow_beat_valid  (grad_ow_beat_valid),
+      .ow_grad_beat_ready  (ow_grad_beat_ready),
+      .grad_ow_beat        (grad_ow_beat),
+      .grad_ow_end_valid   (grad_ow_end_valid),
+      .ow_grad_end_ready   (ow_grad_end_ready),
+      .grad_ow_end         (grad_ow_end),
+      .ow_grad_row_done    (ow_grad_row_done),
       .m_axi_wr_awvalid    (m_axi_wr_awvalid),
       .m_axi_wr_awready    (m_axi_wr_awready),
       .m_axi_wr_awaddr     (m_axi_wr_awaddr),
@@ -87,6 +101,9 @@ module tb_reset_ow;
     check_known("ow_flat_sample_ready", ow_flat_sample_ready);
     check_known("ow_flat_rd_valid", ow_flat_rd_valid);
     check_known("ow_flat_free_valid", ow_flat_free_valid);
+    check_known("ow_grad_beat_ready", ow_grad_beat_ready);
+    check_known("ow_grad_end_ready", ow_grad_end_ready);
+    check_known("ow_grad_row_done", ow_grad_row_done);
     check_known("m_axi_wr_awvalid", m_axi_wr_awvalid);
     check_known("m_axi_wr_wvalid", m_axi_wr_wvalid);
     check_known("m_axi_wr_bready", m_axi_wr_bready);
