@@ -97,10 +97,10 @@ module fsh_ow
   } wcmd_t;
 
   typedef struct packed {
-    logic [JOB_W-1:0]    job;
+    logic [JOB_W-1:0]            job;
+    logic                        row_end;
+    logic [FEAT_W-1:0]           feature;
     logic [SAMPLE_W-1:0] sample;
-    logic [FEAT_W-1:0]   feature;
-    logic                row_end;
   } binfo_t;
 
   typedef struct packed {
@@ -474,7 +474,7 @@ module fsh_ow
   logic grad_row_idle;
 
   // Rows go straight into the W buffer, so no flatten read may be in flight
-  assign flat_idle = !wcmd_valid && (w_reserved_q == w_level);
+  assign flat_idle   = !wcmd_valid && (w_reserved_q == w_level);
   assign grad_active = (row_state_q == ROW_GRAD) && flat_idle;
 
   fsh_ow_grad u_grad (
@@ -507,6 +507,10 @@ module fsh_ow
   /* verilator lint_off UNUSEDSIGNAL */
   logic w_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [AXI_DATA_W:0] w_push_data;
+
+  assign w_push_data = grad_w_valid ? {grad_w_last, grad_w_data} :
+                                      {tag_q[FLAT_RD_LAT].last, flat_ow_rd_data};
 
   fsh_fifo #(
       .WIDTH(AXI_DATA_W + 1),
@@ -516,8 +520,7 @@ module fsh_ow
       .rst_n     (rst_n),
       .push_valid(flat_ow_rd_valid || grad_w_valid),
       .push_ready(w_push_ready),
-      .push_data (grad_w_valid ? {grad_w_last, grad_w_data} :
-                                 {tag_q[FLAT_RD_LAT].last, flat_ow_rd_data}),
+      .push_data (w_push_data),
       .pop_valid (m_axi_wr_wvalid),
       .pop_ready (m_axi_wr_wready),
       .pop_data  ({m_axi_wr_wlast, m_axi_wr_wdata}),

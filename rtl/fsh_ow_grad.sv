@@ -56,9 +56,9 @@ module fsh_ow_grad
   logic [ROW_BEATS_W-1:0] span;
   logic [ROW_BEATS_W-1:0] row_beats;
 
-  assign row_start   = row_left_q == '0;
+  assign row_start = row_left_q == '0;
   assign burst_start = burst_left_q == '0;
-  assign row_idle    = row_start;
+  assign row_idle = row_start;
 
   // A burst starts only with room for its address and response record
   assign ow_grad_beat_ready = active && w_room && (!burst_start || burst_room);
@@ -100,7 +100,7 @@ module fsh_ow_grad
   assign burst_feature = row_start ? grad_ow_beat.feature : feature_q;
 
   assign w_valid = beat_fire;
-  assign w_last  = burst_start ? (span == ROW_BEATS_W'(1)) : (burst_left_q == ROW_BEATS_W'(1));
-  assign w_data  = grad_ow_beat.data;
+  assign w_last = burst_start ? (span == ROW_BEATS_W'(1)) : (burst_left_q == ROW_BEATS_W'(1));
+  assign w_data = grad_ow_beat.data;
 
 endmodule

@@ -270,7 +270,9 @@ module fsh_hot_chk
   assert property (hot_issue_row_valid && hot_issue_row.hit |-> |hit_entry)
   else
     $error(
-        "fsh_hot_chk: hit on beat %0d, no valid way of set %0d holds the row", hot_issue_row.beat, hit_set
+        "fsh_hot_chk: hit on beat %0d, no valid way of set %0d holds the row",
+        hot_issue_row.beat,
+        hit_set
     );
 
   // Row updates land on the beats of the valid FP32 entry of the row, from
@@ -352,21 +354,28 @@ module fsh_hot_chk
   end
 
   a_upd_one_way :
-  assert property (upd_exp.valid && grad_hot_upd.first && upd_exp.sure |->
-      upd_hits <= 1)
+  assert property (upd_exp.valid && grad_hot_upd.first && upd_exp.sure |-> upd_hits <= 1)
   else $error("fsh_hot_chk: row update matches more than one way");
 
   a_upd_write :
   assert property (!upd_pipe_q[UPD_LAT-1].sure ||
       (upd_wr_en == (upd_pipe_q[UPD_LAT-1].valid && upd_pipe_q[UPD_LAT-1].write)))
-  else $error("fsh_hot_chk: row update write %0d, expected %0d", upd_wr_en,
-              upd_pipe_q[UPD_LAT-1].valid && upd_pipe_q[UPD_LAT-1].write);
+  else
+    $error(
+        "fsh_hot_chk: row update write %0d, expected %0d",
+        upd_wr_en,
+        upd_pipe_q[UPD_LAT-1].valid && upd_pipe_q[UPD_LAT-1].write
+    );
 
   a_upd_beat :
   assert property (upd_wr_en && upd_pipe_q[UPD_LAT-1].sure |->
       upd_wr_beat == upd_pipe_q[UPD_LAT-1].beat && upd_wr_data == upd_pipe_q[UPD_LAT-1].data)
-  else $error("fsh_hot_chk: row update wrote beat %0d, expected beat %0d of the hit entry",
-              upd_wr_beat, upd_pipe_q[UPD_LAT-1].beat);
+  else
+    $error(
+        "fsh_hot_chk: row update wrote beat %0d, expected beat %0d of the hit entry",
+        upd_wr_beat,
+        upd_pipe_q[UPD_LAT-1].beat
+    );
 
   c_upd_write :
   cover property (upd_wr_en);

@@ -214,8 +214,10 @@ module fsh_issue_chk
   a_hot_alloc :
   assert property (issue_rob_alloc_valid && issue_rob_alloc.hot |->
       (issue_rob_alloc.bursts == '0) && (issue_rob_alloc.port == '0) && !issue_rob_alloc.poison)
-  else $error("fsh_issue_chk: hit row %0d allocated with bursts, a port or poison",
-                issue_rob_alloc.entry);
+  else
+    $error(
+        "fsh_issue_chk: hit row %0d allocated with bursts, a port or poison", issue_rob_alloc.entry
+    );
 
   for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_hot
     a_hot_no_burst :
@@ -226,10 +228,10 @@ module fsh_issue_chk
   // Direct reads: bursts in request order on the named port, split at 4 KB,
   // each landing where the request's beats before it end
   typedef struct packed {
-    logic [ADDR_W-1:0]      addr;
-    logic [AXI_LEN_W-1:0]   len;
-    logic [GRAD_TAG_W-1:0]  tag;
-    logic [ROB_BEAT_W-1:0]  beat;
+    logic [ADDR_W-1:0]     addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [GRAD_TAG_W-1:0] tag;
+    logic [ROB_BEAT_W-1:0] beat;
   } direct_burst_t;
 
   direct_burst_t direct_q[NUM_RD_PORTS][$];
@@ -243,13 +245,13 @@ module fsh_issue_chk
         int start;
         int first;
         direct_burst_t burst;
-        port  = (NUM_RD_PORTS == 1) ? 0 : int'(grad_issue_rd.port);
+        port = (NUM_RD_PORTS == 1) ? 0 : int'(grad_issue_rd.port);
         start = int'(grad_issue_rd.addr[11:BEAT_OFFSET_W]);
         first = (start + int'(grad_issue_rd.beats) > PAGE_BEATS) ? PAGE_BEATS - start :
             int'(grad_issue_rd.beats);
         burst.addr = grad_issue_rd.addr;
-        burst.len  = AXI_LEN_W'(first - 1);
-        burst.tag  = grad_issue_rd.tag;
+        burst.len = AXI_LEN_W'(first - 1);
+        burst.tag = grad_issue_rd.tag;
         burst.beat = grad_issue_rd.beat;
         direct_q[port].push_back(burst);
         if (first < int'(grad_issue_rd.beats)) begin
@@ -278,8 +280,13 @@ module fsh_issue_chk
       int'(grad_issue_rd.beats) <= GRAD_ROW_BEATS_MAX &&
       grad_issue_rd.addr[BEAT_OFFSET_W-1:0] == '0 &&
       (NUM_RD_PORTS > 1 || grad_issue_rd.port == '0))
-  else $error("fsh_issue_chk: direct read of %0d beats at %012h on port %0d",
-              grad_issue_rd.beats, grad_issue_rd.addr, grad_issue_rd.port);
+  else
+    $error(
+        "fsh_issue_chk: direct read of %0d beats at %012h on port %0d",
+        grad_issue_rd.beats,
+        grad_issue_rd.addr,
+        grad_issue_rd.port
+    );
 
   for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_direct
     a_direct_burst :

@@ -47,7 +47,7 @@ module fsh_ow_chk
     input logic                                    grad_row_idle,
     input logic                                    grad_burst_valid,
     input logic     [                  ADDR_W-1:0] grad_burst_addr,
-    input logic     [   $clog2(WR_BURST_MAX)-1:0] grad_burst_len,
+    input logic     [    $clog2(WR_BURST_MAX)-1:0] grad_burst_len,
     input logic                                    grad_w_valid
 );
 
@@ -214,8 +214,12 @@ module fsh_ow_chk
   assert property (grad_burst_valid |->
       int'(grad_burst_addr[11:BEAT_OFFSET_W]) + int'(grad_burst_len) < PAGE_BEATS &&
       grad_burst_addr[BEAT_OFFSET_W-1:0] == '0)
-  else $error("fsh_ow_chk: row burst at %012h of %0d beats crosses 4 KB", grad_burst_addr,
-              int'(grad_burst_len) + 1);
+  else
+    $error(
+        "fsh_ow_chk: row burst at %012h of %0d beats crosses 4 KB",
+        grad_burst_addr,
+        int'(grad_burst_len) + 1
+    );
 
   // The W buffer takes beats from one source at a time
   a_grad_w_alone :

@@ -130,8 +130,13 @@ module fsh_rob_chk
   for (genvar p = 0; p < NUM_RD_PORTS; p++) begin : g_direct
     a_direct_beat :
     assert property (rob_grad_beat_valid[p] == r2_direct_q[p])
-    else $error("fsh_rob_chk: port %0d direct beat %0d, expected %0d", p, rob_grad_beat_valid[p],
-                r2_direct_q[p]);
+    else
+      $error(
+          "fsh_rob_chk: port %0d direct beat %0d, expected %0d",
+          p,
+          rob_grad_beat_valid[p],
+          r2_direct_q[p]
+      );
 
     a_direct_no_line :
     assert property (r2_direct_q[p] |-> !beat_valid[p])
