@@ -44,3 +44,48 @@ test-grad-flush:
 	  done; \
 	done
 	@echo "PASS grad-flush"
+
+# Gradient unit, both sides, with a behavioural index fetch, read memory and output writer
+
+TESTS += grad-unit
+
+GRAD_UNIT_BUILD := $(BUILD)/grad_unit
+GRAD_UNIT_RTL = $(filter rtl/fsh_pkg.sv rtl/fsh_secded_pkg.sv rtl/fsh_grad_pkg.sv \
+                  rtl/fsh_grad_flush_pkg.sv rtl/fsh_secded_enc.sv rtl/fsh_secded_dec.sv \
+                  rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_ram_1r1w.sv rtl/fsh_lzc.sv \
+                  rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
+                  rtl/fsh_fp32_mul.sv rtl/fsh_bf16_to_fp32.sv rtl/fsh_grad%,$(shell cat rtl/fsh.f))
+GRAD_UNIT_CHK = dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_ram_1r1w_chk.sv \
+                $(sort $(wildcard dv/chk/fsh_grad*_chk.sv))
+# Build name, parameters, then seeds. The tiny build closes a group every few rows.
+GRAD_UNIT_CONFIGS := tiny:-GGRAD_WORDS=16:-GGRAD_SETS=4:-GGRAD_WAYS=2:-GNUM_RD_PORTS=2:1:2 \
+                     default:-GNUM_RD_PORTS=1:3
+
+.PHONY: test-grad-unit
+test-grad-unit:
+	@mkdir -p $(GRAD_UNIT_BUILD)
+	@if ! echo " $(GRAD_UNIT_RTL) " | grep -q ' rtl/fsh_grad.sv '; then \
+	  echo "FAIL grad-unit: rtl/fsh_grad.sv is not listed in rtl/fsh.f"; exit 1; fi
+	@for cfg in $(GRAD_UNIT_CONFIGS); do \
+	  name=$${cfg%%:*}; params=$$(echo $${cfg#*:} | tr ':' '\n' | grep '^-G' | tr '\n' ' '); \
+	  seeds=$$(echo $${cfg#*:} | tr ':' '\n' | grep -v '^-G' | tr '\n' ' '); \
+	  echo "grad-unit: building the $$name build ($$params)"; \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_grad $$params \
+	    --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0" \
+	    -Mdir $(GRAD_UNIT_BUILD)/obj_$$name -o tb_grad $(GRAD_UNIT_RTL) $(GRAD_UNIT_CHK) \
+	    $(GRAD_FLUSH_DIR)/tb_grad.sv $(CURDIR)/$(GRAD_FLUSH_DIR)/grad_fp32.c \
+	    > $(GRAD_UNIT_BUILD)/build_$$name.log 2>&1 || \
+	    { tail -40 $(GRAD_UNIT_BUILD)/build_$$name.log; echo "FAIL grad-unit: $$name build"; exit 1; }; \
+	  for seed in $$seeds; do \
+	    log=$(GRAD_UNIT_BUILD)/run_$${name}_$$seed.log; \
+	    echo "grad-unit: running the $$name build, seed $$seed"; \
+	    rm -f $$log.rc; \
+	    { $(GRAD_UNIT_BUILD)/obj_$$name/tb_grad $(VLT_RUN) +verilator+seed+$$seed; \
+	      echo $$? > $$log.rc; } 2>&1 | tee $$log; \
+	    if [ "$$(cat $$log.rc)" != 0 ] || ! grep -q '^PASS grad$$' $$log || \
+	       grep -q '^ERROR\|^%Error\|Assertion failed' $$log; then \
+	      echo "FAIL grad-unit: $$name build, seed $$seed"; exit 1; \
+	    fi; \
+	  done; \
+	done
+	@echo "PASS grad-unit"
