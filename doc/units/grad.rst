@@ -269,4 +269,18 @@ Port                        Direction  Meaning
 The parameters are ``NUM_RD_PORTS``, ``D_MAX``, ``GRAD_WORDS``,
 ``GRAD_SETS`` and ``GRAD_WAYS``, all passed on to the collect side.
 ``fsh_grad_chk`` checks the unit's handshakes, that nothing moves outside a
-backward job, that a half is closed only while free, and the counters.
+backward job except the B responses of its last rows, and the counters.
+
+Unit testbench
+--------------
+
+``make test-grad-unit`` runs the whole unit with a behavioural index fetch,
+read memory and output writer, on a build of 16 words, 4 sets and 2 ways
+with two read ports and on the default build with one. Its jobs are in sum
+mode with FP32 gradients and draw their rows from small pools, so rows
+merge within a group and come back in later groups. The testbench models
+the group rule itself and checks every row write in order and value, the
+read hold, the cache copy and the counters ``GRAD_CONTRIB``,
+``GRAD_MERGED``, ``GRAD_ROWS``, ``GRAD_GROUPS`` and the ECC counters. Mean
+and weighted modes, BF16 gradients and errors are left to the collect
+side's own testbench and to the full-chip tests.
