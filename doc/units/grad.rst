@@ -281,6 +281,6 @@ mode with FP32 gradients and draw their rows from small pools, so rows
 merge within a group and come back in later groups. The testbench models
 the group rule itself and checks every row write in order and value, the
 read hold, the cache copy and the counters ``GRAD_CONTRIB``,
-``GRAD_MERGED``, ``GRAD_ROWS``, ``GRAD_GROUPS`` and the ECC counters. Mean
-and weighted modes, BF16 gradients and errors are left to the collect
-side's own testbench and to the full-chip tests.
+``GRAD_MERGED``, ``GRAD_ROWS``, ``GRAD_GROUPS`` and the ECC counters. It
+does not exercise mean or weighted mode, BF16 gradients, errors or
+injection.
