@@ -1,0 +1,60 @@
+# Gradient collect side against a NumPy model of the groups
+
+TESTS += grad-collect
+
+GRAD_DIR    := dv/unit/grad
+GRAD_BUILD  := $(BUILD)/grad_collect
+GRAD_SEEDS  := 1 2
+GRAD_RTL    := rtl/fsh_pkg.sv rtl/fsh_secded_pkg.sv rtl/fsh_grad_pkg.sv rtl/fsh_secded_enc.sv \
+               rtl/fsh_secded_dec.sv rtl/fsh_fifo.sv rtl/fsh_skid.sv rtl/fsh_ram_1r1w.sv \
+               rtl/fsh_lzc.sv rtl/fsh_fp32_add.sv rtl/fsh_fp32_round.sv rtl/fsh_fp32_mul_core.sv \
+               rtl/fsh_fp32_mul.sv rtl/fsh_bf16_to_fp32.sv \
+               rtl/fsh_grad_bag.sv rtl/fsh_grad_coef.sv rtl/fsh_grad_lookup.sv \
+               rtl/fsh_grad_issue.sv rtl/fsh_grad_acc.sv rtl/fsh_grad_collect.sv
+GRAD_CHK    := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_ram_1r1w_chk.sv \
+               dv/chk/fsh_grad_collect_chk.sv
+GRAD_TB     := $(GRAD_DIR)/tb_grad_collect.sv
+
+# Each line gives GRAD_WORDS, GRAD_SETS, GRAD_WAYS, NUM_RD_PORTS and D_MAX. The
+# tiny build closes groups every few rows, the default build rarely.
+GRAD_BUILDS  := tiny default
+GRAD_tiny    := 16 4 2 2 256
+GRAD_default := 128 64 4 2 256
+
+# Loops stay rolled and the C++ is compiled at -O1, not -O2, to shorten the builds
+GRAD_VLT_FLAGS := --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
+
+.PHONY: test-grad-collect
+test-grad-collect:
+	@mkdir -p $(GRAD_BUILD)
+	@for build in $(GRAD_BUILDS); do \
+	  case $$build in \
+	    tiny) set -- $(GRAD_tiny) ;; \
+	    default) set -- $(GRAD_default) ;; \
+	  esac; \
+	  params="-GGRAD_WORDS=$$1 -GGRAD_SETS=$$2 -GGRAD_WAYS=$$3 -GNUM_RD_PORTS=$$4 -GD_MAX=$$5"; \
+	  for seed in $(GRAD_SEEDS); do \
+	    echo "grad-collect: writing reference vectors for the $$build build, seed $$seed"; \
+	    $(PYTHON) $(GRAD_DIR)/grad_ref.py --seed $$seed --words $$1 --sets $$2 --ways $$3 \
+	      --ports $$4 --d-max $$5 --out $(GRAD_BUILD)/vectors_$${build}_$$seed.txt || \
+	      { echo "FAIL grad-collect: reference model, $$build build, seed $$seed"; exit 1; }; \
+	  done; \
+	  echo "grad-collect: building the $$build build"; \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_grad_collect $$params \
+	    $(GRAD_VLT_FLAGS) -Mdir $(GRAD_BUILD)/obj_$$build -o tb_grad_collect \
+	    $(GRAD_RTL) $(GRAD_CHK) $(GRAD_TB) > $(GRAD_BUILD)/build_$$build.log 2>&1 || \
+	    { cat $(GRAD_BUILD)/build_$$build.log; echo "FAIL grad-collect: $$build build"; exit 1; }; \
+	  for seed in $(GRAD_SEEDS); do \
+	    echo "grad-collect: running the $$build build, seed $$seed"; \
+	    { $(GRAD_BUILD)/obj_$$build/tb_grad_collect $(VLT_RUN) +verilator+seed+$$seed \
+	        +vectors=$(GRAD_BUILD)/vectors_$${build}_$$seed.txt; \
+	      echo $$? > $(GRAD_BUILD)/run_$${build}_$$seed.rc; } 2>&1 | \
+	      tee $(GRAD_BUILD)/run_$${build}_$$seed.log; \
+	    if [ "$$(cat $(GRAD_BUILD)/run_$${build}_$$seed.rc)" != 0 ] || \
+	       ! grep -q '^PASS grad_collect' $(GRAD_BUILD)/run_$${build}_$$seed.log || \
+	       grep -q '^ERROR\|^%Error\|Assertion failed' $(GRAD_BUILD)/run_$${build}_$$seed.log; then \
+	      echo "FAIL grad-collect: $$build build, seed $$seed"; exit 1; \
+	    fi; \
+	  done; \
+	done
+	@echo "PASS grad-collect"
