@@ -24,6 +24,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/fsh_idx*.sv" -match "*'off_creq_push_ready'
 // The flop arrays of the RAM wrappers hold no control state, so only the macro mapping uses the reset
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_ram_*.sv" -match "*'rst_n'*"
 
+// The gradient package holds constants for every collect-side module, and no single module uses all of them
+lint_off -rule UNUSEDPARAM -file "*/fsh_grad_pkg.sv"
+
 // Each gradient stage reads only its own fields of the job, bag, head and row structs
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_*.sv" -match "*'job_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fsh_grad_bag.sv" -match "*'bag_in'*"

@@ -16,9 +16,11 @@ GRAD_CHK    := dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_ram_1r1w
 GRAD_TB     := $(GRAD_DIR)/tb_grad_collect.sv
 
 # Each line gives GRAD_WORDS, GRAD_SETS, GRAD_WAYS, NUM_RD_PORTS and D_MAX. The
-# tiny build closes groups every few rows, the default build rarely.
-GRAD_BUILDS  := tiny default
+# tiny build closes groups every few rows, the default build rarely, and the
+# small build has one read port.
+GRAD_BUILDS  := tiny small default
 GRAD_tiny    := 16 4 2 2 256
+GRAD_small   := 64 32 4 1 64
 GRAD_default := 128 64 4 2 256
 
 # Loops stay rolled and the C++ is compiled at -O1, not -O2, to shorten the builds
@@ -30,6 +32,7 @@ test-grad-collect:
 	@for build in $(GRAD_BUILDS); do \
 	  case $$build in \
 	    tiny) set -- $(GRAD_tiny) ;; \
+	    small) set -- $(GRAD_small) ;; \
 	    default) set -- $(GRAD_default) ;; \
 	  esac; \
 	  params="-GGRAD_WORDS=$$1 -GGRAD_SETS=$$2 -GGRAD_WAYS=$$3 -GNUM_RD_PORTS=$$4 -GD_MAX=$$5"; \
