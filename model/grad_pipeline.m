@@ -6,8 +6,7 @@ const
   NWAYS: 2;
   NWORDS: 3;      -- accumulator words a half
   NCON: 5;        -- contributions in the job
-  NLAND: 2;       -- destination rows in the flush landing buffer
-  NWR: 2;         -- row writes from hand-over to B response
+  NSLOT: 3;       -- flush row slots, each from its row read to its write's B response
   ACC_RD_LAT: 3;  -- decoded accumulator read, loop and flush alike
   ADD_STAGES: 4;
   LOOP: 7;        -- ACC_RD_LAT + ADD_STAGES, cycles from a word's read to its write
@@ -28,10 +27,8 @@ type
   step_t: 0..1;
   loop_t: 0..LOOP-1;
   flush_t: 0..FLUSH-1;
-  land_t: 0..NLAND-1;
-  landn_t: 0..NLAND;
-  wr_t: 0..NWR-1;
-  wrn_t: 0..NWR;
+  slot_t: 0..NSLOT-1;
+  slotn_t: 0..NSLOT;
   ent_t: 0..NWORDS-1;
   entn_t: 0..NWORDS;
   act_t: enum { A_NONE, A_HIT, A_NEW };
@@ -85,45 +82,53 @@ type
     group: grp_t;         -- ghost
   end;
 
-  flush_r: record
+  -- Walk of a closed group, reading its list and destination rows
+  walk_r: record
+    active: boolean;
+    half: half_t;
+    entries: entn_t;
+    group: grp_t;         -- ghost
+    list: entn_t;         -- next entry to read from the list
+  end;
+
+  -- Adding of a walked group
+  proc_r: record
     active: boolean;
     half: half_t;
     entries: entn_t;
     last: boolean;
     group: grp_t;         -- ghost
-    list: entn_t;         -- next entry to read from the list
     proc: entn_t;         -- next entry to add
     step: step_t;
-    handed: entn_t;       -- entries handed to the output writer
   end;
 
   rdq_r: record
     valid: boolean;
     idx: ent_t;
     row: row_t;
+    group: grp_t;         -- ghost
   end;
 
-  land_r: record
+  -- Row slot, allocated in row order at the read and freed in order at B
+  slot_r: record
     valid: boolean;
     idx: ent_t;
     row: row_t;
+    group: grp_t;         -- ghost
     landed: boolean;
+    added: boolean;
+    handed: boolean;
+    bdone: boolean;
     value: grpn_t;        -- ghost, last group applied to the row when read
   end;
 
   fop_r: record
     valid: boolean;
-    idx: ent_t;
+    slot: slot_t;
     first: boolean;
-    last: boolean;
-  end;
-
-  wr_r: record
-    valid: boolean;
-    row: row_t;
-    group: grp_t;         -- ghost
-    value: grpn_t;        -- ghost, value the row read returned
-    bdone: boolean;
+    last: boolean;        -- last word of the row
+    group_end: boolean;   -- last row of the group
+    job_end: boolean;     -- last row of the job
   end;
 
 var
@@ -161,14 +166,20 @@ var
   half_free: array [half_t] of boolean;
   fq: array [0..1] of close_r;
   fq_n: 0..2;
-  fl: flush_r;
+  walk: walk_r;
   rdq: rdq_r;
-  land: array [land_t] of land_r;
+  pq: array [0..1] of close_r;
+  pq_n: 0..2;
+  proc: proc_r;
+  slots: array [slot_t] of slot_r;
+  slot_alloc: slot_t;
+  slot_proc: slot_t;
+  slot_free: slot_t;
   fpipe: array [flush_t] of fop_r;
-  wt: array [wr_t] of wr_r;
-  wt_head: wr_t;
-  wt_n: wrn_t;
-  flushed: grpn_t;        -- ghost, groups flushed
+  hand_group: grpn_t;     -- ghost, group and entry handed over next
+  hand_idx: entn_t;
+  walked: grpn_t;         -- ghost, groups walked
+  flushed: grpn_t;        -- ghost, groups handed over
   end_sent: boolean;
 
   -- Memory and completion
@@ -250,23 +261,22 @@ begin
   return false;
 end;
 
--- Rows added but not yet handed over
-function rows_in_flush(): 0..FLUSH;
-var n: 0..FLUSH;
-begin
-  n := 0;
-  for j: flush_t do
-    if fpipe[j].valid & fpipe[j].first then n := n + 1; endif;
-  endfor;
-  return n;
-end;
-
+-- A row read is held from the read of an earlier write of its row to
+-- that write's B response
 function held(r: row_t): boolean;
 begin
-  for e: wr_t do
-    if wt[e].valid & wt[e].row = r then return true; endif;
+  for e: slot_t do
+    if slots[e].valid & slots[e].row = r then return true; endif;
   endfor;
   return false;
+end;
+
+function slots_empty(): boolean;
+begin
+  for e: slot_t do
+    if slots[e].valid then return false; endif;
+  endfor;
+  return true;
 end;
 
 -- Apply the order rule to a new contribution
@@ -335,26 +345,31 @@ begin
   for q: 0..1 do
     undefine fq[q];
     fq[q].valid := false;
+    undefine pq[q];
+    pq[q].valid := false;
   endfor;
   fq_n := 0;
-  undefine fl;
-  fl.active := false;
+  pq_n := 0;
+  undefine walk;
+  walk.active := false;
   undefine rdq;
   rdq.valid := false;
-  for l: land_t do
-    undefine land[l];
-    land[l].valid := false;
+  undefine proc;
+  proc.active := false;
+  for e: slot_t do
+    undefine slots[e];
+    slots[e].valid := false;
   endfor;
+  slot_alloc := 0;
+  slot_proc := 0;
+  slot_free := 0;
   for j: flush_t do
     undefine fpipe[j];
     fpipe[j].valid := false;
   endfor;
-  for e: wr_t do
-    undefine wt[e];
-    wt[e].valid := false;
-  endfor;
-  wt_head := 0;
-  wt_n := 0;
+  hand_group := 0;
+  hand_idx := 0;
+  walked := 0;
   flushed := 0;
   end_sent := false;
 
@@ -365,20 +380,21 @@ end;
 endruleset;
 
 -- One clock edge. The inputs of the cycle are a row request (a row, none,
--- or the end of the job's last bag), the R data of one landing slot and
--- the B response of one pending row write.
-ruleset inp: 0..NROWS+1; rret: 0..NLAND; bret: 0..NWR do
+-- or the end of the job's last bag), the R data of one row slot and the
+-- B response of one row write.
+ruleset inp: 0..NROWS+1; rret: 0..NSLOT; bret: 0..NSLOT do
   rule "clock"
     !done &
     (inp < NROWS -> issued < NCON & !ended) &
     (inp = NROWS + 1 -> !ended) &
-    (rret != NLAND -> land[rret].valid & !land[rret].landed) &
-    (bret != NWR -> wt[bret].valid & !wt[bret].bdone)
+    (rret != NSLOT -> slots[rret].valid & !slots[rret].landed) &
+    (bret != NSLOT -> slots[bret].valid & slots[bret].handed & !slots[bret].bdone)
   ==>
   var
     closing0: close_r;
     free0: array [half_t] of boolean;
-    fl_active0: boolean;
+    walk_active0: boolean;
+    proc_active0: boolean;
     rd: array [way_t] of tag_r;
     s: set_t;
     hit: boolean;
@@ -393,13 +409,13 @@ ruleset inp: 0..NROWS+1; rret: 0..NLAND; bret: 0..NWR do
     op: op_r;
     wd: word_t;
     v: conn_t;
-    slot: land_t;
+    slot: slot_t;
     fop: fop_r;
-    wr_slot: wr_t;
   begin
     closing0 := closing;
     free0 := half_free;
-    fl_active0 := fl.active;
+    walk_active0 := walk.active;
+    proc_active0 := proc.active;
     undefine op;
     op.valid := false;
 
@@ -565,16 +581,24 @@ ruleset inp: 0..NROWS+1; rret: 0..NLAND; bret: 0..NWR do
       collect_done := true;
     endif;
 
-    -- Flush: issue the destination row read unless a write of it awaits B
+    -- Flush: issue the destination row read unless a slot holds its row
     if rdq.valid then
-      slot := rdq.idx % NLAND;
-      cover "row read held for a B response" !land[slot].valid & held(rdq.row);
-      if !land[slot].valid & !held(rdq.row) then
-        land[slot].valid := true;
-        land[slot].idx := rdq.idx;
-        land[slot].row := rdq.row;
-        land[slot].landed := false;
-        land[slot].value := mem[rdq.row];
+      cover "row read held for a B response" !slots[slot_alloc].valid & held(rdq.row);
+      if !slots[slot_alloc].valid & !held(rdq.row) then
+        slots[slot_alloc].valid := true;
+        slots[slot_alloc].idx := rdq.idx;
+        slots[slot_alloc].row := rdq.row;
+        slots[slot_alloc].group := rdq.group;
+        slots[slot_alloc].landed := false;
+        slots[slot_alloc].added := false;
+        slots[slot_alloc].handed := false;
+        slots[slot_alloc].bdone := false;
+        slots[slot_alloc].value := mem[rdq.row];
+        slot_alloc := (slot_alloc + 1) % NSLOT;
+        if rdq.idx + 1 = walk.entries then
+          undefine walk;
+          walk.active := false;
+        endif;
         undefine rdq;
         rdq.valid := false;
       endif;
@@ -583,54 +607,56 @@ ruleset inp: 0..NROWS+1; rret: 0..NLAND; bret: 0..NWR do
     -- Flush: read the accumulator words of the next landed row
     undefine fop;
     fop.valid := false;
-    if fl.active & fl.proc < fl.entries then
-      slot := fl.proc % NLAND;
-      if land[slot].valid & land[slot].idx = fl.proc & land[slot].landed &
-         (fl.step > 0 | wt_n + rows_in_flush() < NWR) then
-        wd := fl.proc * words + fl.step;
-        v := acc[fl.half][wd];
+    if proc.active then
+      slot := slot_proc;
+      if slots[slot].valid & slots[slot].landed & !slots[slot].added then
+        assert slots[slot].group = proc.group & slots[slot].idx = proc.proc "row added out of order";
+        wd := proc.proc * words + proc.step;
+        v := acc[proc.half][wd];
         assert v != NCON "flush of a word not written";
-        assert con_row[v] = land[slot].row & con_group[v] = fl.group &
-               next_con(land[slot].row, fl.group, v) = NCON "flush of an incomplete sum";
+        assert con_row[v] = slots[slot].row & con_group[v] = proc.group &
+               next_con(slots[slot].row, proc.group, v) = NCON "flush of an incomplete sum";
         fop.valid := true;
-        fop.idx := fl.proc;
-        fop.first := fl.step = 0;
-        fop.last := fl.step + 1 = words;
-        if fl.step + 1 = words then
-          fl.step := 0;
-          fl.proc := fl.proc + 1;
+        fop.slot := slot;
+        fop.first := proc.step = 0;
+        fop.last := proc.step + 1 = words;
+        fop.group_end := fop.last & proc.proc + 1 = proc.entries;
+        fop.job_end := fop.group_end & proc.last;
+        if proc.step + 1 = words then
+          slots[slot].added := true;
+          slot_proc := (slot_proc + 1) % NSLOT;
+          if proc.proc + 1 = proc.entries then
+            half_free[proc.half] := true;
+            undefine proc;
+            proc.active := false;
+          else
+            proc.step := 0;
+            proc.proc := proc.proc + 1;
+          endif;
         else
-          fl.step := fl.step + 1;
+          proc.step := proc.step + 1;
         endif;
       endif;
     endif;
 
     -- Flush: hand the row to the output writer
     if fpipe[FLUSH-1].valid then
-      slot := fpipe[FLUSH-1].idx % NLAND;
+      slot := fpipe[FLUSH-1].slot;
       if fpipe[FLUSH-1].first then
-        assert fpipe[FLUSH-1].idx = fl.handed & land[slot].row = entry_row(fl.group, fl.handed)
-          "row written out of order";
-        assert wt_n < NWR "write table overflow";
-        wr_slot := (wt_head + wt_n) % NWR;
-        wt[wr_slot].valid := true;
-        wt[wr_slot].row := land[slot].row;
-        wt[wr_slot].group := fl.group;
-        wt[wr_slot].value := land[slot].value;
-        wt[wr_slot].bdone := false;
-        wt_n := wt_n + 1;
+        assert slots[slot].group = hand_group & slots[slot].idx = hand_idx &
+               slots[slot].row = entry_row(hand_group, hand_idx) "row written out of order";
+        slots[slot].handed := true;
       endif;
       if fpipe[FLUSH-1].last then
-        undefine land[slot];
-        land[slot].valid := false;
-        fl.handed := fl.handed + 1;
-        if fl.handed = fl.entries then
-          half_free[fl.half] := true;
-          flushed := flushed + 1;
-          if fl.last then end_sent := true; endif;
-          undefine fl;
-          fl.active := false;
-        endif;
+        hand_idx := hand_idx + 1;
+      endif;
+      if fpipe[FLUSH-1].group_end then
+        flushed := flushed + 1;
+        hand_group := hand_group + 1;
+        hand_idx := 0;
+      endif;
+      if fpipe[FLUSH-1].job_end then
+        end_sent := true;
       endif;
     endif;
     for j: flush_t do
@@ -642,34 +668,53 @@ ruleset inp: 0..NROWS+1; rret: 0..NLAND; bret: 0..NWR do
     endfor;
 
     -- Flush: read the next entry of the list
-    if fl.active & fl.list < fl.entries & !rdq.valid then
+    if walk.active & walk.list < walk.entries & !rdq.valid then
       rdq.valid := true;
-      rdq.idx := fl.list;
-      rdq.row := alist[fl.half][fl.list];
-      fl.list := fl.list + 1;
+      rdq.idx := walk.list;
+      rdq.row := alist[walk.half][walk.list];
+      rdq.group := walk.group;
+      walk.list := walk.list + 1;
     endif;
 
-    -- Flush: start the next closed group
-    if !fl_active0 & fq_n > 0 then
-      assert fq[0].group = flushed "groups flushed out of order";
-      if fq[0].entries = 0 then
-        assert fq[0].last "empty group closed";
-        end_sent := true;
-      else
-        fl.active := true;
-        fl.half := fq[0].half;
-        fl.entries := fq[0].entries;
-        fl.last := fq[0].last;
-        fl.group := fq[0].group;
-        fl.list := 0;
-        fl.proc := 0;
-        fl.step := 0;
-        fl.handed := 0;
+    -- Flush: walk the next closed group once the last row of the previous
+    -- one has been read
+    if !walk_active0 & fq_n > 0 then
+      assert fq[0].group = walked "groups walked out of order";
+      walked := walked + 1;
+      if fq[0].entries > 0 then
+        walk.active := true;
+        walk.half := fq[0].half;
+        walk.entries := fq[0].entries;
+        walk.group := fq[0].group;
+        walk.list := 0;
       endif;
+      assert pq_n < 2 "walked group queue overflow";
+      pq[pq_n] := fq[0];
+      pq_n := pq_n + 1;
       fq[0] := fq[1];
       undefine fq[1];
       fq[1].valid := false;
       fq_n := fq_n - 1;
+    endif;
+
+    -- Flush: add the next walked group once the previous one is read
+    if !proc_active0 & pq_n > 0 then
+      if pq[0].entries = 0 then
+        assert pq[0].last & issued = 0 "empty group closed";
+        end_sent := true;
+      else
+        proc.active := true;
+        proc.half := pq[0].half;
+        proc.entries := pq[0].entries;
+        proc.last := pq[0].last;
+        proc.group := pq[0].group;
+        proc.proc := 0;
+        proc.step := 0;
+      endif;
+      pq[0] := pq[1];
+      undefine pq[1];
+      pq[1].valid := false;
+      pq_n := pq_n - 1;
     endif;
 
     -- Send the close once the loop holds no write into its half
@@ -683,26 +728,25 @@ ruleset inp: 0..NROWS+1; rret: 0..NLAND; bret: 0..NWR do
     endif;
 
     -- Memory: R data of one slot
-    if rret != NLAND then
-      land[rret].landed := true;
+    if rret != NSLOT then
+      slots[rret].landed := true;
     endif;
 
-    -- Output writer: completed rows in order, then one B response
-    if wt[wt_head].valid & wt[wt_head].bdone then
-      undefine wt[wt_head];
-      wt[wt_head].valid := false;
-      wt_head := (wt_head + 1) % NWR;
-      wt_n := wt_n - 1;
+    -- Output writer: rows complete in order, then one B response
+    if slots[slot_free].valid & slots[slot_free].bdone then
+      undefine slots[slot_free];
+      slots[slot_free].valid := false;
+      slot_free := (slot_free + 1) % NSLOT;
     endif;
-    if bret != NWR then
-      assert wt[bret].value = prev_group(wt[bret].row, wt[bret].group) &
-             mem[wt[bret].row] = wt[bret].value "lost update";
-      mem[wt[bret].row] := wt[bret].group;
-      wt[bret].bdone := true;
+    if bret != NSLOT then
+      assert slots[bret].value = prev_group(slots[bret].row, slots[bret].group) &
+             mem[slots[bret].row] = slots[bret].value "lost update";
+      mem[slots[bret].row] := slots[bret].group;
+      slots[bret].bdone := true;
     endif;
 
     -- Completion entry after every B response
-    if end_sent & wt_n = 0 & bret = NWR then
+    if end_sent & slots_empty() then
       for r: row_t do
         assert mem[r] = prev_group(r, NCON) "row value wrong at completion";
       endfor;

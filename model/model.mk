@@ -3,9 +3,9 @@
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 MODEL_BUILD := $(BUILD)/model
-MODELS      := issue_rob_messages rob_release
+MODELS      := issue_rob_messages rob_release grad_pipeline
 MODEL_LIMIT := 300
-MODEL_THREADS ?= 2
+MODEL_THREADS ?= 0
 
 .PHONY: model
 model:
