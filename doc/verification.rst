@@ -1677,3 +1677,177 @@ ow        21        m28 8 (survivor), m29 6, m30 7
 hot       140       m37 140
 top-case  125       m7 125 (``small/stray_after_reset``)
 ========  ========  =====================================================
+
+Murphi models
+=============
+
+The ordering rules of the reorder buffer and of the backward job are
+model-checked with rumur before and beside their RTL. ``make model BUILD=...``
+generates each model, compiles it with ``-O2 -mcx16`` and checks it with a
+limit of 300 s, and fails on a missing tool, a compile error, a time-out or
+an error trace. ``MODEL_THREADS`` sets the checker's threads (0, the
+default, takes every hardware thread), and ``MODELS`` selects the models.
+
+==========================  ==========  ===============  =================
+Model                       States      Rules fired      Time (2 threads)
+==========================  ==========  ===============  =================
+``issue_rob_messages``      1,046,592   7,700,040        58 s
+``rob_release``             2,928,636   not run here     about 3 min on 8
+                                                         threads
+``grad_pipeline``           4,825,872   12,539,248       186 s
+==========================  ==========  ===============  =================
+
+The times were taken on a shared machine with a load of about 16 on eight
+cores. ``rob_release`` did not finish within 330 s on two threads under
+that load, so at two threads you should expect it to exceed the limit.
+The message and release models are described on the reorder buffer page
+(section Murphi models).
+
+Gradient pipeline model
+-----------------------
+
+``grad_pipeline`` is a cycle model of the gradient unit from the row
+request to the B response of the row write. It has two halves, two sets of
+two ways, three accumulator words a half, four destination rows (three in
+set 0 and one in set 1) and a job of up to five contributions, with a row of
+one word or of two words chosen at the start. Each cycle can take a row
+request or the end of the job's last bag, the R data of one row slot and
+the B response of one row write, so every arrival time and order is tried.
+
+The accumulator value is abstract. Each word holds the number of the last
+contribution added to it, and each memory row the number of the last group
+written to it, so an add that skips a contribution, adds one twice or
+adds one in another entry is caught at once. A reference applies the
+order rule to every contribution as it arrives and gives the group and
+entry it belongs to. The model checks the following:
+
+* every contribution is added exactly once, in order, to the entry of its
+  row in the group the order rule gives it,
+* no two valid entries of a half hold one row, and the fill pointer
+  follows the entries,
+* a flush reads every word after its last write, and hands the rows over
+  in allocation order and the groups in order,
+* a row read sees the write of the row's previous group, so every row's
+  final value is its groups' sums applied in order (no lost update),
+* the completion follows every B response, and no state other than the
+  completed job is stuck (rumur's deadlock check).
+
+Eleven cover points must be hit, among them a replay of a hit on the
+closed group, a hit waiting for a new entry's write, a forwarded tag
+replacing a stale one, a close waiting for the close of the other half, a
+row read held for a B response and a job of four groups.
+
+The model fixes these depths and rules, which the RTL must match:
+
+=================================  ===============================================
+Item                               Value
+=================================  ===============================================
+tag read                           1 cycle, then compare and accumulator issue in
+                                   the next cycle
+close                              squashes the one request in the tag-read stage,
+                                   which reads the new half in the next cycle
+read-add-write loop                read in cycle t, data at t + 3 (``GRAD_ACC_RD_LAT``),
+                                   adder t + 3 to t + 6 (``FP_ADD_STAGES``), write in
+                                   cycle t + 7, next read of the word at t + 8
+new-entry write                    through the same 7-cycle line, so the write port
+                                   never takes two writes in a cycle
+hazard stall                       a word with any write in the line, new entry or
+                                   sum, is not read
+forwarding                         the last allocation replaces the read tag of its
+                                   way and is kept in the compare register while the
+                                   compare stalls
+half reuse                         not while the collect side's own close of that
+                                   half waits for the loop, nor before
+                                   ``half_free`` rises after the half's last
+                                   accumulator read
+close                              sent once no write into its half is in the line
+flush walk                         the next group is walked once the previous
+                                   group's last row read is issued
+flush add                          list read 1 cycle, accumulator read 3, adder 4,
+                                   hand-over 7 cycles after the accumulator read
+read hold                          while a row slot holds the address, from its
+                                   read to the B response of its write
+=================================  ===============================================
+
+The model leaves out the bag stage, the ``dY`` reads and the multipliers
+(a contribution is a row request that reaches the lookup stage), poisoned
+lookups, row errors, ECC and the poison flags, the counters, the issuer's
+acceptance of a row read (taken at once) and output writer backpressure
+(it takes a beat every cycle). It has three row slots. Memory takes a row
+read at its issue and a row write at its B response, which gives the read
+hold the widest window.
+
+Each of the following changes, made on a copy, makes the model fail.
+
+==================================  ==============================================
+Change                              Failure
+==================================  ==============================================
+no replay after a close             contribution in the wrong group
+no hazard stall, or one that        read of a word not yet written
+covers read-add-write words only
+forwarded tag ORed with the RAM's   two ways hold one row
+no forwarding                       new entry for a row the group holds
+no read hold                        lost update
+read hold from hand-over only       lost update
+half reused on ``half_free``        the flush reads an entry list already cleared
+alone
+close sent before the loop drains   flush of a word not written
+``half_free`` never raised          deadlock
+==================================  ==============================================
+
+Changes to the message model that it catches: a second burst of a split
+direct read landing at the first burst's beat, a landing slot freed after
+its first beat, and row reservations allowed in a backward job.
+
+Directed cases from the models
+------------------------------
+
+Each counterexample of the models is a directed top-level case. Rows X, Y
+and Z share a set of the mid build (``grad_set_fold`` of their addresses
+is equal) and W lies in another set. D is 64, so a row is one word, the
+mode is sum and every lookup contributes. The expected rows come from the
+reference model.
+
+==========================  ===================================================
+Case                        Contents
+==========================  ===================================================
+``grad_replay_hit``         a bag listing X Y Z X. Z closes group 0 with X and Y,
+                            and the X right behind it opens an entry of group 1.
+                            Repeat with one and two lookups of W between Z and X
+``grad_repeat_row``         a bag listing X eight times, then X with 1 to 8
+                            lookups of other rows between its repeats. Every
+                            repeat waits for the previous write of X, new entry
+                            or sum, and X holds one entry
+``grad_close_twice``        a bag listing X Y Z X Y back to back. Group 1 closes
+                            two cycles after group 0, while group 0's close
+                            still waits for the loop, and the collect side must
+                            wait for group 0's flush before it reuses the half.
+                            ``GRAD_GROUPS`` is 3
+``grad_stale_tag``          rows A, B, C of set s and E, F, G of set t, a bag
+                            listing A B E F G E F B A. Group 2 reuses the half of
+                            group 0, B takes way 0 of set s, whose stale tag is A,
+                            and A in the next cycle must open its own entry
+``grad_hold_ow``            a bag listing X Y Z Y X Y, so Y is in three
+                            consecutive groups, with R data returned at once and
+                            every B response held 500 cycles. Each read of Y waits
+                            for the previous write's B, and ``GRAD_HOLDS`` is
+                            nonzero
+``grad_hold_in_flight``     a bag listing X Y Z Y X, with the R data of group 0's
+                            Y held 300 cycles, other R data returned at once and
+                            B held 300 cycles. Y is entry 1 of groups 0 and 1, and
+                            group 1 reads Y before group 0's Y is handed over, so
+                            the hold must cover the slot from its read
+``grad_one_lookup``         a job of one lookup, and a job whose last lookup
+                            repeats the one before. The flush must read the
+                            words after their loop writes
+``grad_reset_direct``       a reset with ``dY`` and destination row reads
+                            outstanding, one of them split at 4 KB, then a
+                            gather and a backward job. No ``PROTO_ERR``, every
+                            ID is free and both jobs are exact
+``grad_split_rows``         D = 256 with destination rows and ``dY`` vectors
+                            across a 4 KB page, R beats of the second burst
+                            returned before the first
+``grad_barrier``            a backward job rung right behind a gather whose R
+                            data are held 1,000 cycles. No direct read is issued
+                            before the gather's completion entry is written
+==========================  ===================================================

@@ -1,4 +1,4 @@
-# Murphi models of the issuer and reorder buffer, run outside CI
+# Murphi models, run outside CI
 
 RUMUR       ?= rumur
 MODEL_CC    ?= cc

@@ -284,14 +284,10 @@ slot and depends only on older bags.
 Murphi models
 =============
 
-Two models in ``model/`` are run by ``make model`` (rumur, outside CI).
-
-================================  =================  ================
-Model                             States             Time (8 threads)
-================================  =================  ================
-``issue_rob_messages``            349,416            about 10 s
-``rob_release``                   2,928,636          about 3 min
-================================  =================  ================
+Two models in ``model/`` cover the issuer and reorder buffer, and ``make
+model`` runs them outside CI with the gradient unit's pipeline model. Their
+state counts and run times are given in the verification plan (section
+Murphi models).
 
 The message model has two ports, two IDs a port, two row-table entries,
 two data-store beats a port and one control tag with up to two one-beat
@@ -300,7 +296,19 @@ without an error, control bursts in issue order, and may send one stray
 beat. It checks that no live ID is reissued, that every beat reaches its
 own row, that errors are not lost, that rows are released once and in
 order, that entries, beats and IDs are conserved, and that the engine can
-always drain. It leaves out the port choice (any port that fits is tried),
+always drain.
+
+The message model also has the direct reads of a backward job. The
+gradient unit reserves one of two landing slots (one or two beats, or two
+one-beat bursts across a page) before it asks for the read, and the issuer
+takes an ID of the named port but no entry or beats. A backward job starts
+only when the issuer holds every credit, so no row burst is in flight,
+and the next gather starts only when every direct read has landed. Every
+direct beat must reach its own slot, at its own landing beat, once. One
+reset is allowed while direct reads are outstanding, and it clears the
+engine and the memory together.
+
+The message model leaves out the port choice (any port that fits is tried),
 burst lengths above two beats, the scale and bias, and the timing between
 the allocation, the address and the ID-table write, which it takes as the
 order stated above. A run with three entries takes about eight minutes,

@@ -431,8 +431,9 @@ rejected as an invalid graph. The cross-check leaves out jobs with a value
 that is not finite, which random FP8 rows of all 256 codes nearly always
 hold.
 
-`make model` runs the two Murphi models of the issuer and reorder buffer
-protocol (Debian package `rumur`) outside CI.
+`make model` runs the Murphi models of the issuer and reorder buffer
+protocol and of the gradient unit's pipeline (Debian package `rumur`)
+outside CI.
 
 ## Repository
 
