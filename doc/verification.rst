@@ -1691,15 +1691,18 @@ default, takes every hardware thread), and ``MODELS`` selects the models.
 ==========================  ==========  ===============  =================
 Model                       States      Rules fired      Time (2 threads)
 ==========================  ==========  ===============  =================
-``issue_rob_messages``      1,046,592   7,700,040        58 s
-``rob_release``             2,928,636   not run here     about 3 min on 8
-                                                         threads
-``grad_pipeline``           4,825,872   12,539,248       186 s
+``issue_rob_messages``      1,046,592   7,700,040        61 s
+``rob_release``             2,928,636   \-               over 300 s
+``grad_pipeline``           4,825,872   12,539,248       136 s
 ==========================  ==========  ===============  =================
 
-The times were taken on a shared machine with a load of about 16 on eight
-cores. ``rob_release`` did not finish within 330 s on two threads under
-that load, so at two threads you should expect it to exceed the limit.
+The times are those of ``make model MODEL_THREADS=2`` on a shared machine
+with a load of 6 to 12 on eight cores. ``rob_release`` reached the limit
+after 2.42 million of its 2.93 million states there, so you must give it
+more threads. Its state count and its time of about 3 min on eight
+threads were recorded before the backward models were added and were not
+taken again.
+
 The message and release models are described on the reorder buffer page
 (section Murphi models).
 

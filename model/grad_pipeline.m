@@ -9,8 +9,8 @@ const
   NSLOT: 3;       -- flush row slots, each from its row read to its write's B response
   ACC_RD_LAT: 3;  -- decoded accumulator read, loop and flush alike
   ADD_STAGES: 4;
-  LOOP: 7;        -- ACC_RD_LAT + ADD_STAGES, cycles from a word's read to its write
-  FLUSH: 7;       -- ACC_RD_LAT + ADD_STAGES, cycles from a flush read to the hand-over
+  LOOP: ACC_RD_LAT + ADD_STAGES;    -- cycles from a word's read to its write
+  FLUSH: ACC_RD_LAT + ADD_STAGES;   -- cycles from a flush read to the hand-over
 
 type
   row_t: 0..NROWS-1;
@@ -28,7 +28,6 @@ type
   loop_t: 0..LOOP-1;
   flush_t: 0..FLUSH-1;
   slot_t: 0..NSLOT-1;
-  slotn_t: 0..NSLOT;
   ent_t: 0..NWORDS-1;
   entn_t: 0..NWORDS;
   act_t: enum { A_NONE, A_HIT, A_NEW };
