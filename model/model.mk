@@ -1,11 +1,11 @@
-# Murphi models of the issuer and reorder buffer, run outside CI
+# Murphi models, run outside CI
 
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 MODEL_BUILD := $(BUILD)/model
-MODELS      := issue_rob_messages rob_release
+MODELS      := issue_rob_messages rob_release grad_pipeline
 MODEL_LIMIT := 300
-MODEL_THREADS ?= 2
+MODEL_THREADS ?= 0
 
 .PHONY: model
 model:
