@@ -982,7 +982,7 @@ Case                     Contents
 ``hot_full``             a set filled past its ways, and the data store filled to
                          two beats short, a row that does not fit, a row that
                          does and one more that does not, then rejected pin and
-                         unpin jobs, kind 4 and an unpin all with a bad list
+                         unpin jobs, kind 5 and an unpin all with a bad list
                          address
 ``hot_reset``            a reset with three reads of a pin job outstanding
 ``hot_reset_gather``     a reset once half of the output of gathers with hits is
@@ -1144,7 +1144,7 @@ tag layout and its parity, the way a pin takes after an unpin, duplicates
 adjacent and far apart, a failed first copy, the failed way rule within a
 job and after it, a full set, a full data store on the small build, unpin
 lists with near misses in format and D, unpin all with a bad list address,
-the rejected pin jobs and kind 4, bad entries and a list beat error, the
+the rejected pin jobs and kind 5, bad entries and a list beat error, the
 row bursts of a gather with hits, misses, a poisoned request and a 4 KB
 split against a form written from the Rows section, the copy taken at pin
 time, and each flip target with its counts.

@@ -859,11 +859,11 @@ def check_hot_pin_rules():
     check(hot.entries == 0 and hot.fill == 0 and results[4].completion.errors == 0, "unpin all with a bad list address")
     check(len(results[5].hot_hits) == 0, "a hit after unpin all")
 
-    # Rejected pin jobs, and kinds above 3
+    # Rejected pin jobs, and kinds above 4
     for name, desc, code in (("batch zero", {"batch": 0}, fm.ERR_DESC_INVALID),
                              ("list address unaligned", {"table_addr": 0x1000_0010}, fm.ERR_DESC_INVALID),
                              ("list address at 2^48", {"table_addr": 1 << 48}, fm.ERR_DESC_INVALID),
-                             ("kind 4", {"kind": 4}, fm.ERR_DESC_INVALID)):
+                             ("kind 5", {"kind": 5}, fm.ERR_DESC_INVALID)):
         builder, results, hot = hot_engine({"jobs": [pin_job([row(1, 1, 0)], desc=desc), gather]})
         c = results[0].completion
         check((c.errors, c.code, c.poisoned, c.tag) == (1 << (code - 1), code, 0, 0x77) and hot.entries == 0,
