@@ -3,6 +3,8 @@ rtl/fsh_secded_pkg.sv
 rtl/fsh_idx_pkg.sv
 rtl/fsh_idx_recip_pkg.sv
 rtl/fsh_hot_fill_pkg.sv
+rtl/fsh_grad_pkg.sv
+rtl/fsh_grad_flush_pkg.sv
 rtl/fsh_secded_enc.sv
 rtl/fsh_secded_dec.sv
 rtl/fsh_fifo.sv
@@ -48,13 +50,26 @@ rtl/fsh_ia_feed.sv
 rtl/fsh_ia_out.sv
 rtl/fsh_ia.sv
 rtl/fsh_flat.sv
+rtl/fsh_ow_grad.sv
 rtl/fsh_ow.sv
 rtl/fsh_hot_tags.sv
 rtl/fsh_hot_data.sv
 rtl/fsh_hot_lookup.sv
+rtl/fsh_hot_upd.sv
 rtl/fsh_hot_fill_list.sv
 rtl/fsh_hot_fill_entry.sv
 rtl/fsh_hot_fill_rows.sv
 rtl/fsh_hot_fill.sv
 rtl/fsh_hot.sv
+rtl/fsh_grad_bag.sv
+rtl/fsh_grad_coef.sv
+rtl/fsh_grad_lookup.sv
+rtl/fsh_grad_issue.sv
+rtl/fsh_grad_acc.sv
+rtl/fsh_grad_collect.sv
+rtl/fsh_grad_wtab.sv
+rtl/fsh_grad_land.sv
+rtl/fsh_grad_sum.sv
+rtl/fsh_grad_flush.sv
+rtl/fsh_grad.sv
 rtl/fsh_top.sv
