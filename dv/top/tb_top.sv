@@ -637,7 +637,7 @@ module tb_top
   // Finish with one verdict line
   task automatic finish_test();
 `ifdef FSH_IA_LATENCY_MON
-    if (u_ia_latency_mon.samples_checked == 0 && jobs.size() != 0 && collected != 0)
+    if (u_ia_latency_mon.samples_checked == 0 && expect_image.size() != 0 && collected != 0)
       report_error("interaction latency monitor saw no sample");
 `endif
     if (error_count == 0) begin
