@@ -89,13 +89,12 @@ PNR_HALO_hot_tags    = 6 6
 PNR_UTIL_hot_tags    = 30
 PNR_DESIGN_hot_data  = fsh_hot_data
 PNR_PARAMS_hot_data  =
-# Widen the channels and lower the utilization as for the read port. They
-# were set when the data store held 72 fakeram7_256x32 macros, where a repair
-# buffer between two macros found no site with the default halo and the
-# macros with these halos did not fit the default die. It now holds 16.
+# Widen the channels as for the read port, because with 72 fakeram7_256x32
+# macros a repair buffer between two of them found no site. The store now
+# holds 16 macros and takes the default utilization, because at 25% its
+# detailed route ran out of memory at 21.5 GB with four threads.
 PNR_HALO_hot_data    = 6 6
 PNR_BLOCKAGE_hot_data = 1
-PNR_UTIL_hot_data    = 25
 PNR_DESIGN_hot_fill  = fsh_hot_fill
 PNR_PARAMS_hot_fill  =
 
