@@ -5,6 +5,8 @@
 # Lines are drawn with shuf across the units, half from control logic.
 # With SINCE, a revision, only lines changed since it are drawn, spread over
 # the units that changed. Existing rows are kept; a later draw only adds rows.
+# DRAW_UNITS replaces the unit list, for a draw over the files of a unit's
+# parts (hot_fill takes rtl/fsh_hot_fill.sv and rtl/fsh_hot_fill_*.sv).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -13,7 +15,7 @@ seed=${2:-1}
 since=${3:-}
 table=dv/mutants/table.tsv
 removed=dv/mutants/removed.tsv
-units="cmd idx issue rob deq pool spad ia flat ow hot"
+units=${DRAW_UNITS:-cmd idx issue rob deq pool spad ia flat ow hot}
 
 # Fixed operator list: pattern@replacement, tried in this order
 operators=(
@@ -74,11 +76,13 @@ for unit in $units; do
   done
 done > "$candidates"
 
-# The issuer is tested with the reorder buffer, the dequantizer with the pooling unit
+# The issuer is tested with the reorder buffer, the dequantizer with the pooling unit,
+# and the cache's parts with the cache
 unit_test() {
   case $1 in
     issue) echo rob ;;
     deq) echo pool ;;
+    hot_*) echo hot ;;
     *) echo "$1" ;;
   esac
 }
@@ -135,7 +139,7 @@ done | while IFS=$'\t' read -r unit file line kind; do
     to=${op#*@}
     if [[ "$text" == *"$from"* ]]; then
       new=${text/"$from"/"$to"}
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "m$next_id" "$file" "$line" "$kind" \
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "m$next_id" "$file" "$line" "$kind" \
         "$text" "$new" "test-$(unit_test "$unit")" >> "$table"
       next_id=$((next_id + 1))
       break
