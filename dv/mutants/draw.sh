@@ -55,13 +55,16 @@ for unit in $units; do
                      for (i = 0; i < n; i++) print substr(a[1], 2) + i }')
       [ -n "$changed" ] || continue
     fi
-    # Lines where an operator applies, leaving out declarations, loop headers and resets
+    # List the guards of elaboration checks, which fire on every build once inverted
+    guards=$(awk '/begin : g_[a-z_]+_check/ { print NR; if ($0 ~ /^[ \t]*begin :/) print NR - 1 }' "$file")
+    # Lines where an operator applies, leaving out declarations, loop headers, resets and guards
     grep -n -E "( == | != | && | \|\| | < | > | \+ | 1'b[01]| '[01]| & | \| |!)" "$file" |
       grep -v -E '^[0-9]+:\s*(//|import|localparam|parameter|input|output|logic|typedef|for )' |
       grep -v -E '^[0-9]+:.*(\$(display|error|fatal)|rst_n)' |
       while IFS= read -r hit; do
         line=${hit%%:*}
         text=${hit#*:}
+        grep -q -x -F "$line" <<<"$guards" && continue
         if [ -n "$since" ]; then
           grep -q -x -F "$line" <<<"$changed" || continue
         fi
