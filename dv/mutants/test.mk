@@ -19,7 +19,7 @@ test-top-case/%:
 	@grep -q '^PASS' $(TOP_CASE_BUILD)/$*/result
 
 # Rows listed as equivalent in survivors.tsv, proved with eqy on every tested build
-EQUIV_ROWS   := m24 m28
+EQUIV_ROWS   := m24 m28 m38
 EQUIV_BUILDS  = default small mid formal
 EQUIV_PARAMS_default = $(patsubst -G%,%,$(BUILD_default))
 EQUIV_PARAMS_small   = $(patsubst -G%,%,$(BUILD_small))
