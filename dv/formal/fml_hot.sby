@@ -1,11 +1,12 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
+prove: mode prove
+prove: depth 1
 cover: mode cover
-depth 18
+cover: depth 18
 timeout 900
 
 [engines]
@@ -19,7 +20,7 @@ rtl = [l.split("/")[-1] for l in open("../../rtl/fsh.f").read().split()
        if l.split("/")[-1].startswith("fsh_hot")]
 output("read_slang -D FORMAL -D FML_NO_ROWS --top fml_hot_top fsh_pkg.sv fsh_secded_pkg.sv fsh_secded_enc.sv "
        "fsh_secded_dec.sv fsh_fifo.sv fsh_ram_sp.sv fsh_ram_1r1w.sv " + " ".join(rtl) +
-       " fml_hot_chk.sv fml_reset.sv fml_hot_top.sv")
+       " fsh_hot_fill_chk.sv fml_hot_chk.sv fml_reset.sv fml_hot_top.sv")
 --pycode-end--
 prep -top fml_hot_top
 select -assert-count 2 c:*a_hot_hit c:*a_hot_one_way
@@ -38,6 +39,7 @@ for line in open("../../rtl/fsh.f").read().split():
     if line.split("/")[-1].startswith("fsh_hot"):
         output("../../" + line)
 --pycode-end--
+../chk/fsh_hot_fill_chk.sv
 fml_hot_chk.sv
 fml_reset.sv
 fml_hot_top.sv

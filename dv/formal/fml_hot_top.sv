@@ -104,12 +104,6 @@ module fml_hot_top
     if (resp_cmd) begin
       rob_ctl_resp.last = left_q[any_resp_data.tag] == LEFT_W'(1);
     end
-`ifdef FML_NO_ROWS
-    // Keep list entries below 4 KB, so the entries compared are narrow
-    for (int entry = 0; entry < AXI_DATA_W / 128; entry++) begin
-      rob_ctl_resp.data[entry*128+12+:52] = '0;
-    end
-`endif
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,6 +338,136 @@ module fml_hot_top
           end
         end
       end
+    end
+  end
+`endif
+
+`ifdef FML_NO_ROWS
+  // Invariants that tie the fill engine checker's view to this harness, the
+  // tag RAMs and the records of fml_hot_chk, so that the induction closes
+  typedef struct packed {
+    logic [HOT_TAG_ADDR_W-1:0] addr;
+    fmt_e                      fmt;
+    logic [DIM_W-1:0]          dim;
+  } entry_key_t;
+
+  // Beats a row occupies, rounded up to even, as fml_hot_chk counts them
+  function automatic int span_of(entry_key_t key);
+    int elements;
+    int size;
+    int beats;
+    elements = (int'(key.dim) + 1) * 16;
+    case (key.fmt)
+      FMT_FP32: size = 4 * elements;
+      FMT_FP16, FMT_BF16: size = 2 * elements;
+      FMT_INT8: size = elements + 8;
+      FMT_INT4: size = elements / 2 + 8;
+      default: size = elements;
+    endcase
+    beats = (int'(key.addr[1:0]) * 16 + size + 63) / 64;
+    return beats + beats % 2;
+  endfunction
+
+  localparam int ROW_SLOTS = fsh_hot_fill_pkg::ROW_SLOTS;
+
+  // Entry written for the way of a slot
+  function automatic entry_key_t fill_key(int slot);
+    return u_chk.key_q[u_hot.u_fsh_hot_fill_chk.slots[slot].set][u_hot.u_fsh_hot_fill_chk.slots[slot].way];
+  endfunction
+
+  function automatic logic [HOT_BEAT_W-1:0] fill_first(int slot);
+    return u_chk.first_q[u_hot.u_fsh_hot_fill_chk.slots[slot].set][u_hot.u_fsh_hot_fill_chk.slots[slot].way];
+  endfunction
+  localparam int TAG_BITS = $bits(hot_tag_t);
+
+  logic [HOT_SETS-1:0][HOT_WAYS-1:0][TAG_BITS-1:0] fill_tag_word;
+  logic [HOT_WAYS-1:0][TAG_BITS-1:0] fill_tag_read;
+  logic [HOT_SETS-1:0][HOT_WAYS-1:0] fill_taken;
+  logic [1:0] fill_entry_state;
+  logic fill_entry_checked;
+  hot_tag_t fill_pending_tag;
+
+  for (genvar way = 0; way < HOT_WAYS; way++) begin : g_fill_way
+    for (genvar set = 0; set < HOT_SETS; set++) begin : g_set
+      assign fill_tag_word[set][way] = u_hot.u_tags.g_way[way].u_tag_ram.g_model.ram_mem_q[set];
+    end
+    assign fill_tag_read[way] = u_hot.u_tags.g_way[way].u_tag_ram.g_model.ram_rdata_q;
+  end
+
+  assign fill_taken = u_hot.u_tags.valid_q | u_hot.u_tags.busy_q;
+  assign fill_entry_state = u_hot.u_fill.u_entry.ent_state_q;
+  assign fill_entry_checked = u_hot.u_fill.kind_q == HOT_JOB_PIN &&
+      u_hot.u_fill.u_entry.ent_q.err == ERR_NONE && fill_entry_state[1];
+  assign fill_pending_tag = u_hot.u_fill.u_entry.tag_wr_tag_q;
+
+  logic glue_left_ok;
+  logic glue_tag_ok;
+  logic glue_read_ok;
+  logic glue_slot_ok;
+
+  always_comb begin
+    // The harness memory has the beats the checker counts as outstanding
+    glue_left_ok = 1'b1;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (live_q[tag]) begin
+        glue_left_ok &= int'(left_q[tag]) == int'(u_hot.u_fsh_hot_fill_chk.remaining_q[tag]);
+      end
+    end
+
+    // Taken ways hold the entry written, unless a flip was injected into it
+    glue_tag_ok = 1'b1;
+    for (int set = 0; set < HOT_SETS; set++) begin
+      for (int way = 0; way < HOT_WAYS; way++) begin
+        if (fill_taken[set][way] && !u_chk.flipped_q[set][way]) begin
+          glue_tag_ok &= fill_tag_word[set][way][TAG_BITS-2:0] ==
+              {u_chk.first_q[set][way], u_chk.key_q[set][way].dim, u_chk.key_q[set][way].fmt,
+               u_chk.key_q[set][way].addr};
+        end
+      end
+    end
+
+    // An entry that compares or acts holds the set it read
+    glue_read_ok = 1'b1;
+    if (fill_entry_checked) begin
+      for (int way = 0; way < HOT_WAYS; way++) begin
+        glue_read_ok &= fill_tag_read[way] == fill_tag_word[u_hot.u_fill.u_entry.ent_set_q][way];
+      end
+    end
+
+    // A live slot holds the beats of the entry written for its way
+    glue_slot_ok = 1'b1;
+    for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+      if (u_hot.u_fsh_hot_fill_chk.slot_live[slot]) begin
+        if (u_hot.u_fsh_hot_fill_chk.slot_pending[slot]) begin
+          glue_slot_ok &= span_of('{addr: fill_pending_tag.addr, fmt: fill_pending_tag.fmt,
+                                    dim: fill_pending_tag.dim}) ==
+              int'(u_hot.u_fsh_hot_fill_chk.slots[slot].beats);
+        end else begin
+          glue_slot_ok &= fill_first(slot) == u_hot.u_fsh_hot_fill_chk.slots[slot].first &&
+              span_of(fill_key(slot)) == int'(u_hot.u_fsh_hot_fill_chk.slots[slot].beats);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // The job flag of the harness follows the fill engine
+      a_fill_glue_job : assert (job_busy_q == u_hot.fill_active);
+      a_fill_glue_reads : assert (live_q == u_hot.u_fsh_hot_fill_chk.outstanding_q && glue_left_ok);
+      a_fill_glue_tag : assert (glue_tag_ok);
+      a_fill_glue_read : assert (glue_read_ok);
+      a_fill_glue_slot : assert (glue_slot_ok);
+
+      // A completion freezes the beats its slot held
+      if (u_hot.u_tags.done_en) begin
+        a_fill_glue_done : assert (
+            u_chk.first_q[u_hot.u_tags.done_set][u_hot.u_tags.done_way] ==
+            u_hot.u_fsh_hot_fill_chk.done_first_q &&
+            span_of(u_chk.key_q[u_hot.u_tags.done_set][u_hot.u_tags.done_way]) ==
+            int'(u_hot.u_fsh_hot_fill_chk.done_beats_q));
+      end
+      a_fill_glue_frozen : assert ((u_chk.frozen_q & ~u_hot.u_fsh_hot_fill_chk.beat_done_q) == '0);
     end
   end
 `endif

@@ -7,7 +7,8 @@ FML_BUILD := $(BUILD)/formal
 FML_SEED  := 1
 
 # Proofs, each an sby file fml_<name>.sby: engine and depth as reported. The
-# fill engine proof of the cache is bounded, at the depth of its sby file.
+# cache's fill proof runs the prove task of its sby file, which also has a
+# cover task.
 FML_PROOFS      := ia out id rob tags hot
 FML_ENGINE      := smtbmc bitwuzla
 FML_DEPTH_ia    := proved
@@ -15,16 +16,16 @@ FML_DEPTH_out   := proved
 FML_DEPTH_id    := proved
 FML_DEPTH_rob   := proved
 FML_DEPTH_tags  := proved
-FML_DEPTH_hot   := bmc $(shell sed -n 's/^depth //p' $(FML_DIR)/fml_hot.sby)
+FML_DEPTH_hot   := proved
 FML_CHK_ia      := fml_ia_chk
 FML_CHK_out     := fml_flat_chk
 FML_CHK_id      := fml_id_chk
 FML_CHK_rob     := fml_rob_chk
 FML_CHK_tags    := fml_hot_chk
-FML_CHK_hot     := fml_hot_chk
+FML_CHK_hot     := fml_hot_chk ../chk/fsh_hot_fill_chk
 
 # Properties: proof, requirement, assertion labels. Each label must name an
-# immediate and a concurrent assertion in the proof's checker.
+# immediate and a concurrent assertion in one of the proof's checkers.
 FML_PROPERTIES := \
   "rob|1 rows once, in order|a_rob_tag a_rob_room a_rob_bag a_rob_row_order" \
   "id|2 live ID not reissued|a_id_not_live a_id_burst" \
@@ -36,7 +37,8 @@ FML_PROPERTIES := \
   "tags|6 hit on equal entry|a_hot_hit" \
   "tags|7 one way per lookup|a_hot_one_way" \
   "hot|7 fill allocation|a_hot_alloc_free a_hot_done_busy" \
-  "hot|8 valid beats not written|a_hot_write_free"
+  "hot|8 valid beats not written|a_hot_write_free" \
+  "hot|7, 8 fill invariants|a_fill_job a_fill_tags a_fill_tag_range a_fill_slot_reads a_fill_slot_done a_fill_slot_shape a_fill_slot_apart a_fill_slot_busy a_fill_row a_fill_row_pending a_fill_data a_fill_done a_fill_entry_wait a_fill_entry_row a_fill_entry_read a_fill_entry_compare a_fill_max"
 
 FML_OUT_RTL := rtl/fsh_pkg.sv dv/spec/fsh_spec_pkg.sv dv/spec/fsh_spec_k_check.sv rtl/fsh_fifo.sv rtl/fsh_lzc.sv rtl/fsh_fp32_round.sv \
                rtl/fsh_fp32_mul_core.sv rtl/fsh_bf16_mul.sv rtl/fsh_fp32_add.sv \
@@ -85,8 +87,8 @@ formal: formal-proofs formal-sims
 	    id) depth=$(FML_DEPTH_id); chk=$(FML_CHK_id);; \
 	    rob) depth=$(FML_DEPTH_rob); chk=$(FML_CHK_rob);; \
 	    tags) depth=$(FML_DEPTH_tags); chk=$(FML_CHK_tags);; \
-	    hot) depth="$(FML_DEPTH_hot)"; chk=$(FML_CHK_hot);; *) depth="?"; chk=none;; esac; \
-	  text=$$(tr -s '[:space:]' ' ' 2>/dev/null < $(FML_DIR)/$$chk.sv); \
+	    hot) depth="$(FML_DEPTH_hot)"; chk="$(FML_CHK_hot)";; *) depth="?"; chk=none;; esac; \
+	  text=$$(for file in $$chk; do cat $(FML_DIR)/$$file.sv; done 2>/dev/null | tr -s '[:space:]' ' '); \
 	  [ -n "$$asserts" ] || status=MISSING; \
 	  for label in $$asserts; do \
 	    case "$$text" in *"$$label : assert ("*) ;; *) status=MISSING;; esac; \
@@ -118,7 +120,7 @@ formal-proofs:
 	  { cd $(FML_DIR) && if [ $$proof = rob ]; then \
 	      sh fml_rob_tasks.sh $(abspath $(FML_BUILD))/rob $(SBY); \
 	    elif [ $$proof = hot ]; then \
-	      $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby bmc; \
+	      $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby prove; \
 	    else \
 	      $(SBY) -f -d $(abspath $(FML_BUILD))/$$proof fml_$$proof.sby; \
 	    fi > $(abspath $(FML_BUILD))/$$proof.log 2>&1; \
@@ -153,12 +155,12 @@ formal-sims:
 	  grep -qE '^PASS (fml_|hot$$)' $$log || echo "formal: $$sim run failed"; \
 	done
 
-# Show the first cycle at which the bounded cache proof reaches a valid entry
-# and a data write after it. CI does not run it, because writing the traces
-# of the whole cache takes several minutes.
+# Show the first cycle at which the cache's fill harness reaches a valid
+# entry and a data write after it. CI does not run it, because writing the
+# traces of the whole cache takes several minutes.
 formal-hot-cover:
 	@mkdir -p $(FML_BUILD)
-	@echo "formal: cache cover run to the bound of the cache proof"
+	@echo "formal: cache cover run of the fill harness to 18 cycles"
 	@cd $(FML_DIR) && $(SBY) -f -d $(abspath $(FML_BUILD))/hot_cover fml_hot.sby cover \
 	  > $(abspath $(FML_BUILD))/hot_cover.log 2>&1; rc=$$?; \
 	  grep -E "Reached cover|Unreached cover|DONE" $(abspath $(FML_BUILD))/hot_cover.log; exit $$rc
