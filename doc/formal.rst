@@ -21,10 +21,9 @@ the proof's checker. It needs Yosys with
 Properties
 ==========
 
-Properties 1 to 7 are proved for every reachable state by 1-induction, with
-strengthening invariants in the harnesses. Property 7 rests on the fill
-engine's allocation rules, which are checked together with property 8 only
-to a bound of 18 cycles after reset.
+Every property is proved for every reachable state by 1-induction, with
+strengthening invariants in the harnesses and, for the fill engine of the
+cache, in its bound checker.
 
 ===  =============================  ============  ==========================  ==========  ==========
 #    Property                       Harness       Sizes                       Depth       CPU time
@@ -45,17 +44,18 @@ to a bound of 18 cycles after reset.
 6    A lookup hits only a valid     fml_hot_top   4 sets, 2 ways, 16 beats,   proved      42 s
      entry whose address, format                  D up to 32
      and D equal the request's
-7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved,     42 s,
-     the row of a lookup                          D up to 32                  rules to    39 s
-                                                                              18 cycles
-8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   18 cycles   39 s
+7    At most one valid way holds    fml_hot_top   4 sets, 2 ways, 16 beats,   proved      42 s,
+     the row of a lookup                          D up to 32                              125 s
+8    No data-store write lands in   fml_hot_top   4 sets, 2 ways, 16 beats,   proved      125 s
      a beat of a valid entry                      D up to 32
 ===  =============================  ============  ==========================  ==========  ==========
 
 The engine is ``smtbmc bitwuzla`` throughout. The CPU times are the user
 and system time that sby gives for each proof, which includes Yosys,
 yosys-smtbmc and the solver, in one run of ``make formal FML_ROB_JOBS=1`` on
-a shared six-core machine under heavy load. The release-order time is the
+a shared six-core machine under heavy load, except the cache's fill proof,
+which was timed in a later run of ``make formal-proofs FML_PROOFS="tags
+hot"`` where the lookup proof took 26 s. The release-order time is the
 sum over its tasks, whose largest took 129 s (``slot_queue_rows``), 123 s
 (``slot_order``) and 94 s (``fetch_data``). These figures are noisy on a loaded machine. The
 task ``released`` took 88 s, 113 s and 139 s in three runs with the same
@@ -73,6 +73,9 @@ Run                                   CPU time    Wall time
 ``make formal-sims``, empty cache     292 s       354 s
 ``make formal-sims``, filled cache    97 s        103 s
 ====================================  ==========  ==========
+
+That run of ``make formal`` still had the bounded check of the fill engine,
+which took 39 s of CPU time where its proof now takes 125 s.
 
 Most of the time of ``make formal-sims`` goes into its four Verilator
 builds, because the runs themselves took 49 s together. No other stage
@@ -246,8 +249,9 @@ is accepted. The checker requires the following:
 The harness also requires that the fill engine changes the tag store only
 between the start and the end of a job. The checker reads only the ports of
 ``fsh_hot_tags`` and ``fsh_hot_data`` and the valid and busy bits, and the
-sby files take the cache's sources from ``rtl/fsh.f``, so the proofs do not
-depend on how the fill engine is divided into modules.
+sby files take the cache's sources from ``rtl/fsh.f``. The fill proof's
+invariants below name the fill engine's registers, so they must follow any
+change to its modules.
 
 Two proofs share the harness. ``fml_tags.sby`` cuts the fill engine's
 outputs to the tag store free, assumes the allocation rules and the job rule
@@ -255,15 +259,96 @@ above, and proves ``a_hot_hit`` and ``a_hot_one_way`` by 1-induction. Tag
 flips are excluded there. Its invariants tie the checker's copy to the tag
 RAM and the valid bits, keep the valid or busy ways of a set distinct, and
 follow every looked-up request through the three lookup stages and the
-output FIFO. ``fml_hot.sby`` runs the whole cache without row requests and
-checks the allocation rules, the job rule and ``a_hot_write_free`` by
-bounded model check to 18 cycles after reset. At 22 cycles it ran past its
-15-minute limit on two cores, so the bound was lowered. A cover run of the
-harness with row requests reached the first entry made valid, and a data
-write after it, at cycle 17, so the bound covers the first row of a pin job
-and little more. A complete
-proof of these rules needs invariants on the fill engine's own state (list
-buffer, entry pipeline, row slots and control-read tags).
+output FIFO.
+
+``fml_hot.sby`` runs the whole cache without row requests and proves the
+allocation rules, the job rule and ``a_hot_write_free`` by 1-induction (task
+``prove``). The list entries are free, at any address, and so are the tag
+flips. The fill engine takes no input from the lookup, and the lookup reads
+the tag store only while no job runs, so the rules that ``fml_tags.sby``
+assumes hold with row requests too.
+
+Fill engine invariants
+----------------------
+
+The fill proof rests on invariants of the fill engine's own state.
+``fsh_hot_fill_chk`` states each of them as an immediate assertion, which
+the proof reads, and as concurrent SVA of the same name, so they also run
+in ``test-hot`` and in every ``tb_top`` build. The checker is bound to
+``fsh_hot`` rather than to the fill engine, because it reads the tag store's
+valid and busy bits. It follows every control-read tag from the interface
+with the beats still due, and it keeps the beats of every row reported
+since the last unpin-all. A slot is live from its allocation until its row
+is reported.
+
+========================  ======================================================
+Assertion                 Invariant
+========================  ======================================================
+``a_fill_job``            Outside a job, in the cycle that ends it and in the
+                          cycle that clears the store, the entry pipeline, the
+                          row tracker, the tags and the control read are idle.
+                          A job ends only after its last list entry was taken.
+``a_fill_tags``           A tag is busy from its request to its last beat. A
+                          pending request has at most 16 beats and never an
+                          outstanding tag.
+``a_fill_tag_range``      Every beat still due to a row read lands in the beats
+                          of its live slot.
+``a_fill_slot_reads``     A slot's read count equals its outstanding row reads,
+                          plus its last beat in the capture register, plus the
+                          reads that the row issuer still has to issue for it.
+``a_fill_slot_done``      A live slot is done exactly when its read count is
+                          zero.
+``a_fill_slot_shape``     A live slot holds an even, non-empty run of beats that
+                          ends at or below the fill pointer.
+``a_fill_slot_apart``     Two live slots fill different ways and beats that do
+                          not overlap.
+``a_fill_slot_busy``      The way of a live slot is busy, or its tag write is in
+                          flight.
+``a_fill_row``            The row issuer works inside the beats of its live
+                          slot, and its second read is its last.
+``a_fill_row_pending``    A tag write in flight belongs to the row just taken,
+                          at the first beat of its slot.
+``a_fill_data``           Every data-store write lands in the beats of a live
+                          slot.
+``a_fill_done``           A completion names a busy way that no live slot
+                          holds, with beats below the fill pointer and apart
+                          from every live slot's. No beat reported since the
+                          last unpin-all lies in a live slot or at or above
+                          the fill pointer.
+``a_fill_entry_wait``     No tag write is in flight while an entry compares or
+                          acts.
+``a_fill_entry_row``      A checked entry holds the set of its address, and
+                          while it compares or acts, its beat count, even beat
+                          count and read count, which the checker computes
+                          from the row sizes of the interface.
+``a_fill_entry_read``     In a pin job, the valid and busy bits read for a
+                          checked entry that compares equal those of its set.
+``a_fill_entry_compare``  In a pin job, the duplicate flag, free way and room
+                          of a checked entry that acts agree with the tag words
+                          it read, with the set's valid and busy bits and with
+                          the fill pointer.
+``a_fill_max``            The fill pointer is even and at most ``HOT_BEATS``.
+========================  ======================================================
+
+Invariants of the harness (``a_fill_glue_*``) tie these views to the proof's
+own records. The harness memory's outstanding reads and beats equal the
+checker's, and a taken way's tag RAM word equals ``fml_hot_chk``'s copy of
+the entry unless a flip was injected into it. An entry that compares or
+acts holds the tag RAM words of its set, a live slot holds the first beat
+and size of its way's entry in that copy, a completion names the beats that
+its slot held, and every beat that ``fml_hot_chk`` freezes was reported.
+These are proved together with the rest but run only in the proof, because
+they read the model arrays of the RAM wrappers, which builds with the ASAP7
+macros do not have, and the harness's own memory.
+
+The proof of ``fml_hot.sby`` took 125 s of CPU time and 216 s of wall time
+on a loaded machine in ``make formal-proofs FML_PROOFS="tags hot"``. Before
+the invariants were written, ``abc pdr`` was tried on the harness in prove
+mode and did not close within a 15-minute limit, and the bounded check had
+reached 18 cycles after reset. ``make formal-hot-cover`` runs the cover task
+of the harness to 18 cycles. It reaches the first entry made valid, and a
+data write after it, at cycle 17, which shows that the harness still lets a
+pin job complete. CI does not run it.
 
 Simulation
 ==========
@@ -282,6 +367,9 @@ Checker             Binds to or reads
 ``fml_hot_chk``     ``fsh_hot``, at the ports of its tag and
                     data stores
 ==================  ======================================
+
+The fill engine's invariants are not in this table, because their checker,
+``fsh_hot_fill_chk``, is bound in every simulation of the cache.
 
 ``tb_fml_out`` runs 40,000 cycles with rates that change every 1,500
 cycles, once at the proof size, where it also runs both proof harnesses
@@ -313,12 +401,13 @@ The following are not covered by the proofs.
 * The ID proof lets entries be freed before their data arrive, which the
   reorder buffer never does, and allows at most four rows between request
   and free.
-* The fill engine's allocation rules and the data-store property of the
-  cache are checked only to 18 cycles after reset, and the lookup
-  properties are proved under those rules. Longer jobs, several jobs in a
-  row and unpin jobs followed by pin jobs are checked only by simulation.
+* The cache's fill proof has no row requests, and its lookup proof cuts the
+  fill engine free under its rules. Together they rely on the fill engine
+  taking no input from the lookup.
 * The cache's lookup proof excludes injected tag flips. The rules for
-  flipped entries are checked only by the bounded proof and by simulation.
+  flipped entries are checked only by the fill proof and by simulation.
+* The invariants that tie the fill engine to the tag RAM contents, the
+  harness memory and the records of ``fml_hot_chk`` run only in the proof.
 * The release proof uses the reduced package sizes, two features a sample,
   at most three rows a bag and one piece a row. Larger F, longer bags and
   rows of several pieces are checked only by simulation, and so is the data

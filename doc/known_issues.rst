@@ -264,7 +264,7 @@ Tests
 Mutants
 =======
 
-Four rows of ``dv/mutants/table.tsv`` survive their test and are listed in
+Five rows of ``dv/mutants/table.tsv`` survive their test and are listed in
 ``dv/mutants/survivors.tsv``:
 
 .. list-table::
@@ -282,6 +282,10 @@ Four rows of ``dv/mutants/table.tsv`` survive their test and are listed in
      - equivalent
      - Proved by ``make mutants-equiv``. The proof compares the free slot
        only in cycles of its free pulse, when the flatten unit reads it.
+   * - m38
+     - equivalent
+     - Proved by ``make mutants-equiv`` for the parameters of every tested
+       build. The free tag is read only in cycles with a free tag.
    * - m9
      - waived
      - The order of the first tie after reset on port 0 is free in the
@@ -412,20 +416,6 @@ closure still lacks.
        ``HOT_*`` registers before its first doorbell and the counters again
        after the job, and whose completion poll comes at another random
        cycle. CI measures one seed only.
-   * - The fill engine's part of the cache proofs is bounded
-     - ``make formal`` proves by induction that a lookup hits only a valid
-       entry holding the request's row and that at most one valid way holds
-       it, given the fill engine's allocation rules. Those rules and the
-       rule that no data-store write lands in a valid entry's beats are
-       checked only to 18 cycles after reset, about the first row of a
-       pin job, because a complete proof needs invariants on the fill
-       engine's internal state and a deeper bound runs past its time limit
-       on two cores.
-   * - Few mutant rows from the cache's lines
-     - Three rows come from the lines the cache added or changed, and all
-       three are killed. The draw spreads its rows evenly over the units
-       that changed, so the cache's own files got one row, in the lookup
-       stage. The fill engine and the tag and data stores have none.
 
 Features not yet built
 ======================

@@ -1620,11 +1620,16 @@ New rows are drawn with ``dv/mutants/draw.sh COUNT SEED SINCE``. The script
 picks lines with ``shuf``, spread evenly over the units and alternating
 between control and data lines, and applies the first operator of its fixed
 list that the line holds. With ``SINCE`` it draws only from lines changed
-since that revision. A later draw only adds rows.
+since that revision. ``DRAW_UNITS`` replaces the list of units, so that a
+draw can spread over the parts of one unit (``hot_fill`` names
+``rtl/fsh_hot_fill.sv`` and ``rtl/fsh_hot_fill_*.sv``). The script leaves out
+the guard of an elaboration check, because the inverted guard fires on every
+build. A later draw only adds rows.
 
-The table holds 36 rows. One more row of the first draw was removed because
-it does not build (``dv/mutants/removed.tsv``). 32 rows are killed, two are
-proved equivalent and two are waived, as the known issues list.
+The table holds 39 rows. Two more rows were removed because they do not
+build (``dv/mutants/removed.tsv``), one of the first draw and one of the
+draw from the cache's parts. 34 rows are killed, three are proved
+equivalent and two are waived, as the known issues list.
 
 Rows of the hot-row cache
 -------------------------
@@ -1651,8 +1656,43 @@ m37   ``fsh_hot_lookup`` accepts a request    ``test-hot``, which sees a row
       whenever it is ready, without valid     request pass with none expected
 ====  ======================================  ===================================
 
-A full ``make mutants`` run on the present sources, with ``MUTANT_JOBS=2``
-and an empty compiler cache, killed all 32 rows at the start part or first
+Rows of the cache's parts
+-------------------------
+
+Three rows were drawn with ``DRAW_UNITS="hot_fill hot_tags hot_data"
+dv/mutants/draw.sh 3 hot-fill-tags-data`` from the fill engine
+(``rtl/fsh_hot_fill*.sv``), the tag store and the data store, one from each
+and two of them in control lines. The tag store's row, m39, inverted the
+guard of its ``HOT_SETS`` check and did not build, so it went to the removed
+rows, and ``dv/mutants/draw.sh 1 hot-fill-tags-data-2`` with the same units
+drew m41 in its place. Each draw was committed before its rows ran.
+
+====  ======================================  ===================================
+Row   Fault                                   Result
+====  ======================================  ===================================
+m38   ``fsh_hot_fill`` gives all ones         equivalent, proved by ``make
+      instead of zero as the free tag when    mutants-equiv``, because the free
+      no control-read tag is free             tag is read only when a tag is free
+m40   ``fsh_hot_data`` counts a checked       killed by ``test-hot``, whose model
+      codeword as uncorrected when it holds   expects no uncorrected error after
+      no double error                         reset
+m41   ``fsh_hot_tags`` counts an entry made   killed by ``test-hot``, through the
+      valid as one fewer instead of one more  cache checker's assertion that the
+                                              entry count equals the valid bits
+====  ======================================  ===================================
+
+``make mutants`` with ``MUTANT_IDS="m40 m41"`` killed both in the first
+build and seed of ``test-hot``, each in 34 s of wall time and under 60 s of
+CPU time. m38 survived the whole of ``test-hot`` in 232 s of CPU time, and
+``make mutants-equiv EQUIV_ROWS=m38`` proved it equivalent on the four
+builds in 49 s of wall time and 52 s of CPU time. That proof reads
+``fsh_hot_fill`` with its list reader, entry pipeline and row tracker as
+black boxes, and it leaves the free tag and the issue enable unmatched, so
+that the partition that reads the free tag also holds the rule that it is
+read only when a tag is free.
+
+A full ``make mutants`` run before the rows of the cache's parts were
+drawn, with ``MUTANT_JOBS=2`` and an empty compiler cache, killed all 32 rows at the start part or first
 run that the table names and left the four listed survivors. It took 2,032 s
 of CPU time (user and sys) on a shared, heavily loaded machine, and the rows'
 own figures add up to 2,001 s. The same run with one C++ file a module took

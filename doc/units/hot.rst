@@ -361,20 +361,25 @@ The bound checker ``fsh_hot_chk`` asserts the following:
 * the clearable counters only grow or clear, and ``hot_cmd_inject_done``
   comes only with ``ARM`` set and a target other than 3.
 
-The fill engine's checkers are bound to ``fsh_hot_fill``, its list reader and
-its row tracker:
+The fill engine's checkers are bound to ``fsh_hot``, to its list reader and
+to its row tracker. ``fsh_hot_fill_chk`` sits in ``fsh_hot``, because it
+reads the tag store's valid and busy bits as well as the fill engine:
 
 ===========================  ==================================================
 Checker                      Assertions
 ===========================  ==================================================
 ``fsh_hot_fill_chk``         the fill pointer stays even and within
                              ``HOT_BEATS``, a control read tag is never reused
-                             while outstanding, a refused control read is held
-                             and never crosses 4 KB, the cache is updated only
+                             while outstanding, a control read returns exactly
+                             its beats, a refused control read is held and
+                             never crosses 4 KB, the cache is updated only
                              while a job runs, a job ends with no read
                              outstanding, a tag read never shares a cycle with
-                             a tag or side write, and every data write is below
-                             the fill pointer
+                             a tag or side write, every data write is below
+                             the fill pointer, and the invariants of the fill
+                             proof on the tags, row slots, row issuer, entry
+                             pipeline and completions (Formal proofs, section
+                             Fill engine invariants)
 ``fsh_hot_fill_list_chk``    list credits never pass the 32-beat buffer, a
                              list beat is written only into an empty slot and
                              read only from a full one, the buffer is empty

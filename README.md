@@ -48,9 +48,9 @@ enlarged from 256 to 512 entries (see Measured results), and the four
 targets of release 1.0 were measured again on the sources with it. It meets
 setup at 400 MHz after synthesis, and so does the top linked with it from
 current unit netlists. Its closure is not complete: of its four parts only
-the lookup stage and the fill engine are laid out, the layouts of the units
-it changed are not all redone, the fill engine's part of its proofs is
-bounded, and its mutant rows are few.
+the lookup stage and the fill engine are laid out, and the layouts of the
+units it changed are not all redone. Its lookup and its fill engine's rules
+are proved by induction, and six mutant rows come from its lines.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
@@ -66,7 +66,7 @@ marks the runs whose sources have changed since.
 | INT32 and INT64 indices and offsets, range checks, empty bags, reciprocals | built, unit test and top-level random jobs |
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
-| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds (seven of them on the default build only in CI) and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and a formal proof of the lookup; open closure items in the known issues |
+| Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds (seven of them on the default build only in CI) and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and formal proofs of the lookup and of the fill engine's allocation and data-write rules; open closure items in the known issues |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
@@ -390,9 +390,9 @@ coverage.
 | `make test-full` | `make test` with the sized tests at their full size (`TEST_SIZE=full`). Outside CI. |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and in total, and the cover points of the test plan. Exclusions and their reasons are in `dv/cov/exclusions.tsv`. Every tb_top build is instrumented (`COV_TOP_BUILDS`), and the top level on the macro models runs plain. |
 | `make elab` | Yosys reads the whole design with `read_slang` and finds no latch, combinational loop, undriven or multiply driven net. |
-| `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, the release order at F = 2, and the cache lookup at 4 sets of 2 ways), and a bounded check of the cache's fill engine. With one release-order task at a time and no compiler cache it took 1,595 s of CPU time, of which the release-order proof took 1,040 s (`make formal FML_ROB_JOBS=1`). The formal section of the test plan gives the harnesses, sizes, tasks and times. |
-| `make mutants` | The 36 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables and 3 from the lines of the hot-row cache), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. Where the table names a start part (a build or seed of the test, given as make variables), that part runs first, and the whole test runs when it passes. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
-| `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28) do not change their module, on the parameters of every tested build. |
+| `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, the release order at F = 2, and the cache's lookup and fill engine at 4 sets of 2 ways). With one release-order task at a time and no compiler cache it took 1,595 s of CPU time, of which the release-order proof took 1,040 s (`make formal FML_ROB_JOBS=1`), with a bounded check of the fill engine of 39 s where its proof now takes 125 s (`make formal-proofs FML_PROOFS="tags hot"`). The formal section of the test plan gives the harnesses, sizes, tasks and times. |
+| `make mutants` | The 39 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables, 3 from the lines of the hot-row cache and 3 from the files of its fill engine, tag store and data store), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. Where the table names a start part (a build or seed of the test, given as make variables), that part runs first, and the whole test runs when it passes. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
+| `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28, m38) do not change their module, on the parameters of every tested build. |
 | `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build at full size, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
 | `make measure-gather-seeds` | The BF16 case of `make measure-gather` on the same memory contents at the testbench seeds in `GATHER_SEEDS` (1 to 32 unless set), with the figures and the job time between the stamps of each run and their mean, least and greatest values. It has no target. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
