@@ -274,7 +274,9 @@ Fill engine invariants
 The fill proof rests on invariants of the fill engine's own state.
 ``fsh_hot_fill_chk`` states each of them as an immediate assertion, which
 the proof reads, and as concurrent SVA of the same name, so they also run
-in ``test-hot`` and in every ``tb_top`` build. The checker is bound to
+in ``test-hot`` and in every ``tb_top`` build. Simulation compiles only
+the concurrent forms, because the immediate ones would fire on the random
+state before the first reset. The checker is bound to
 ``fsh_hot`` rather than to the fill engine, because it reads the tag store's
 valid and busy bits. It follows every control-read tag from the interface
 with the beats still due, and it keeps the beats of every row reported

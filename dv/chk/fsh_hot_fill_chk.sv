@@ -368,6 +368,8 @@ module fsh_hot_fill_chk
     end
   end
 
+`ifdef FORMAL
+  // Immediate forms for the proof, which holds reset only in its first cycle
   always_comb begin : immediate
     if (rst_n) begin
       a_fill_job : assert (job_ok);
@@ -389,9 +391,8 @@ module fsh_hot_fill_chk
       a_fill_max : assert (int'(fill) <= HOT_BEATS && !fill[0]);
     end
   end
-
-`ifndef FORMAL
-  // Same invariants in concurrent form for simulation
+`else
+  // Same invariants in concurrent form for simulation, from the first reset on
   default clocking cb @(posedge clk);
   endclocking
 
