@@ -53,7 +53,6 @@ module fsh_grad_bag
   localparam int PTR_W = GRAD_SLOT_W + 1;
   localparam int INDEX_W = SAMPLE_W + FEAT_W;
   localparam int OFFSET_W = INDEX_W + ROW_BEATS_W;
-  localparam int FIFO_LEVEL_W = $clog2(GRAD_DY_SLOTS + 1);
 
   if (!(NUM_RD_PORTS inside {1, 2})) begin : g_ports_check
     $error("fsh_grad_bag: NUM_RD_PORTS %0d is not supported", NUM_RD_PORTS);
@@ -277,12 +276,13 @@ module fsh_grad_bag
     end
   end
 
-  // The reserved slots bound the requests in flight, so the FIFO never fills
+  // The reserved slots bound the requests in flight, so the FIFO never
+  // fills. Its push ready is kept for the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic req_fifo_push_ready;
-  logic [FIFO_LEVEL_W-1:0] req_fifo_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   fsh_fifo #(
       .WIDTH($bits(drd_t)),
       .DEPTH(GRAD_DY_SLOTS)
@@ -295,8 +295,9 @@ module fsh_grad_bag
       .pop_valid (dy_rd_valid),
       .pop_ready (dy_rd_ready),
       .pop_data  (dy_rd),
-      .level     (req_fifo_level)
+      .level     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Landing buffer: per port, four banks of one beat, a buffer row per four beats, and
   // rows enough for a vector of D_MAX elements in every slot

@@ -389,10 +389,6 @@ module fsh_grad_lookup
 
   // Rows to the word issue
   grad_row_op_t row_push_data;
-  // The level is kept for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ROW_FIFO_DEPTH+1)-1:0] row_fifo_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     row_push_data.half = alloc_half;
@@ -405,6 +401,7 @@ module fsh_grad_lookup
     row_push_data.scalar = t2_q.scalar;
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   fsh_fifo #(
       .WIDTH($bits(grad_row_op_t)),
       .DEPTH(ROW_FIFO_DEPTH)
@@ -417,8 +414,9 @@ module fsh_grad_lookup
       .pop_valid (row_op_valid),
       .pop_ready (row_op_ready),
       .pop_data  (row_op),
-      .level     (row_fifo_level)
+      .level     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Contributions of each half not yet written
   logic [HALVES-1:0] inflight_inc;

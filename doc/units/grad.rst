@@ -293,6 +293,9 @@ Job                Contents
 ``inject``         one and two flips into words added to again before the
                    flush and into words that are not
 ``empty``          no contribution at all
+``dim16`` to       a few rows at every D up to ``D_MAX``, random mode and
+``dim256``         ``dY`` format, so every partial last word is written whole
+                   from random RAM contents and the ECC counts stay at zero
 ``random0`` to     random mode, D, ``dY`` format and tables, 70% of the rows
 ``random5``        from a few hot rows, shared tables, poisoned rows and
                    failed ``dY`` beats

@@ -121,16 +121,18 @@ module fsh_grad_collect_chk
   // Every landing beat goes to a slot waiting for it, on the slot's port, inside its vector
   for (genvar port = 0; port < NUM_RD_PORTS; port++) begin : g_port
     logic [GRAD_SLOT_W-1:0] slot;
-    logic [  GRAD_SLOT_W:0] age;
+    logic [GRAD_SLOT_W-1:0] age;
+    logic [  GRAD_SLOT_W:0] used;
 
     assign slot = dy_beat[port].tag[GRAD_SLOT_W-1:0];
-    assign age  = (GRAD_SLOT_W + 1)'(slot) - bag_free_ptr[GRAD_SLOT_W-1:0];
+    assign age  = slot - bag_free_ptr[GRAD_SLOT_W-1:0];
+    assign used = bag_alloc_ptr - bag_free_ptr;
 
     a_dy_beat_slot :
     assert property (dy_beat_valid[port] |->
         dy_beat[port].tag[GRAD_TAG_W-1:GRAD_SLOT_W] == '0 &&
         int'(slot) % NUM_RD_PORTS == port && bag_slot_read[slot] &&
-        int'(age[GRAD_SLOT_W-1:0]) < int'(bag_alloc_ptr - bag_free_ptr) &&
+        (GRAD_SLOT_W + 1)'(age) < used &&
         bag_slot_landed[slot] < grad_dy_beats(
         job_q.dim, job_q.dense_bf16
     ) && dy_beat[port].beat < ROB_BEAT_W'(grad_dy_beats(

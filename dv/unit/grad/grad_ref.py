@@ -150,6 +150,7 @@ class Groups:
 class Job:
     def __init__(self, name, build, rng, batch, tables, dim, mode, bf16):
         self.name, self.build, self.rng = name, build, rng
+        dim = min(dim, build.d_max // 16 - 1)
         self.batch, self.tables, self.dim, self.mode, self.bf16 = batch, tables, dim, mode, bf16
         self.d = (dim + 1) * 16
         self.pitch = dy_beats(dim, bf16)
@@ -396,6 +397,17 @@ def job_empty(build, rng, out):
     run_job(job, out, plan)
 
 
+def job_dim(build, rng, out, dim):
+    """One small job at every D, so every partial last word is written whole."""
+    job = Job("dim%d" % ((dim + 1) * 16), build, rng, batch=2, tables=1, dim=dim,
+              mode=int(rng.integers(0, 3)), bf16=int(rng.integers(0, 2)))
+    plan = {}
+    for sample in range(job.batch):
+        rows = [simple_row(job, 1, int(rng.integers(0, 6))) for _ in range(int(rng.integers(1, 6)))]
+        plan[(sample, 1)] = {"rows": rows, "poison": 0, "err": 0}
+    run_job(job, out, plan)
+
+
 def job_random(build, rng, out, number):
     dim = int(rng.integers(0, build.d_max // 16))
     mode = int(rng.integers(0, 3))
@@ -451,6 +463,8 @@ def main():
         job_errors(build, rng, out)
         job_inject(build, rng, out)
         job_empty(build, rng, out)
+        for dim in range(args.d_max // 16):
+            job_dim(build, rng, out, dim)
         for number in range(args.random_jobs):
             job_random(build, rng, out, number)
     return 0

@@ -273,7 +273,9 @@ module tb_grad_collect
           int err;
           logic [ADDR_W-1:0] addr;
           logic [31:0] weight;
-          item = '{default: '0};
+          item.inject = 1'b0;
+          item.inject_data = '0;
+          item.row = '0;
           count = $fscanf(fd, "%h %h %d %d", addr, weight, poison, err);
           item.row.addr = addr;
           item.row.weight = weight;
@@ -289,7 +291,8 @@ module tb_grad_collect
           int bit0;
           int bit1;
           int codeword;
-          item = '{default: '0};
+          item.row = '0;
+          item.inject_data = '0;
           count = $fscanf(fd, "%d %d %d %d", two, bit0, bit1, codeword);
           item.inject = 1'b1;
           item.inject_data.two = two[0];
@@ -615,6 +618,18 @@ module tb_grad_collect
     end
   endtask
 
+  // Stop a job that hangs, in the drivers or in the checks
+  int job_start_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle - job_start_cycle > JOB_CYCLES_MAX) begin
+      $display("ERROR grad_collect cycle %0d: %s: job did not finish in %0d cycles", cycle,
+               job_name, JOB_CYCLES_MAX);
+      $display("FAIL grad_collect: %0d errors and a hung job", errors);
+      $finish;
+    end
+  end
+
   // Run one job and check its counts
   task automatic run_job();
     int start;
@@ -629,18 +644,12 @@ module tb_grad_collect
     @(negedge clk);
     job_start = 1'b0;
     start = cycle;
+    job_start_cycle = cycle;
     fork
       drive_bags();
       drive_rows();
       flush_groups();
     join_none
-    while (!job_finished && cycle - start < JOB_CYCLES_MAX) @(posedge clk);
-    if (!job_finished) begin
-      $display("ERROR grad_collect cycle %0d: %s: job did not finish in %0d cycles", cycle,
-               job_name, JOB_CYCLES_MAX);
-      $display("FAIL grad_collect: %0d errors and a hung job", errors);
-      $finish;
-    end
     wait fork;
     repeat (4) @(posedge clk);
     if (closes.size() != 0) fail($sformatf("%s: %0d groups not closed", job_name, closes.size()));
