@@ -303,7 +303,8 @@ Job                Contents
 
 The ``dY`` vectors hold random normal values and FP32 or BF16 specials
 (zeros, subnormals, infinities, NaNs), and their padding is random. The
-test runs two seeds on each of three builds:
+test runs two seeds on each of three builds, and on the tiny build a second
+time with the RAM wrappers mapped to the ASAP7 macro models:
 
 =========  ================  ===============  ===============  ================  =========
 Build      ``GRAD_WORDS``    ``GRAD_SETS``    ``GRAD_WAYS``    ``NUM_RD_PORTS``  ``D_MAX``

@@ -17,11 +17,14 @@ GRAD_TB     := $(GRAD_DIR)/tb_grad_collect.sv
 
 # Each line gives GRAD_WORDS, GRAD_SETS, GRAD_WAYS, NUM_RD_PORTS and D_MAX. The
 # tiny build closes groups every few rows, the default build rarely, and the
-# small build has one read port.
-GRAD_BUILDS  := tiny small default
+# small build has one read port. The tiny build runs once more with the RAM
+# wrappers on the ASAP7 macro models.
+GRAD_BUILDS  := tiny tiny_macros small default
 GRAD_tiny    := 16 4 2 2 256
 GRAD_small   := 64 32 4 1 64
 GRAD_default := 128 64 4 2 256
+GRAD_MACROS  := +define+FSH_ASAP7_MACROS dv/macros/macros.vlt dv/macros/fakeram7_256x32.sv \
+                dv/macros/fakeregfile_128x64.sv
 
 # Loops stay rolled and the C++ is compiled at -O1, not -O2, to shorten the builds
 GRAD_VLT_FLAGS := --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
@@ -30,10 +33,13 @@ GRAD_VLT_FLAGS := --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
 test-grad-collect:
 	@mkdir -p $(GRAD_BUILD)
 	@for build in $(GRAD_BUILDS); do \
+	  extra=""; \
 	  case $$build in \
 	    tiny) set -- $(GRAD_tiny) ;; \
+	    tiny_macros) set -- $(GRAD_tiny); extra="$(GRAD_MACROS)" ;; \
 	    small) set -- $(GRAD_small) ;; \
 	    default) set -- $(GRAD_default) ;; \
+	    *) echo "FAIL grad-collect: unknown build $$build"; exit 1 ;; \
 	  esac; \
 	  params="-GGRAD_WORDS=$$1 -GGRAD_SETS=$$2 -GGRAD_WAYS=$$3 -GNUM_RD_PORTS=$$4 -GD_MAX=$$5"; \
 	  for seed in $(GRAD_SEEDS); do \
@@ -44,7 +50,7 @@ test-grad-collect:
 	  done; \
 	  echo "grad-collect: building the $$build build"; \
 	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_grad_collect $$params \
-	    $(GRAD_VLT_FLAGS) -Mdir $(GRAD_BUILD)/obj_$$build -o tb_grad_collect \
+	    $(GRAD_VLT_FLAGS) $$extra -Mdir $(GRAD_BUILD)/obj_$$build -o tb_grad_collect \
 	    $(GRAD_RTL) $(GRAD_CHK) $(GRAD_TB) > $(GRAD_BUILD)/build_$$build.log 2>&1 || \
 	    { cat $(GRAD_BUILD)/build_$$build.log; echo "FAIL grad-collect: $$build build"; exit 1; }; \
 	  for seed in $(GRAD_SEEDS); do \
