@@ -809,6 +809,12 @@ module tb_rob;
     return (longint'(port) << 20) | (longint'(tag) << 10) | longint'(beat);
   endfunction
 
+  // Fail a beat by its address alone, so that two reads in flight of one beat
+  // expect the same response
+  function automatic bit direct_err_at(longint unsigned beat);
+    return ((beat * 64'd2654435761) >> 11) % 100 < 3;
+  endfunction
+
   function automatic drd_t make_drd();
     drd_t d;
     longint unsigned page;
@@ -834,7 +840,7 @@ module tb_rob;
       dexp_s e;
       longint unsigned beat;
       beat = page / BEAT_BYTES + longint'(start + k);
-      if ($urandom_range(0, 99) < 3) err_beat[beat] = 1'b1;
+      if (direct_err_at(beat)) err_beat[beat] = 1'b1;
       e.data = mem_beat(beat);
       e.err  = err_beat.exists(beat);
       e.last = (k == first - 1) || (k == beats - 1);
