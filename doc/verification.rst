@@ -1596,6 +1596,23 @@ that matched at the end of the run.
    * - ``c_grad_update``
      - a pinned row updated by a backward job
      - ``grad_pinned``, ``grad_ring``
+   * - ``c_idx_grad_empty_bag``
+     - the index fetch sends an empty bag of a backward job
+     - ``test-idx``, ``grad_empty_mean``
+   * - ``c_issue_direct_split``, ``c_issue_direct_beside_row``
+     - a direct read split at 4 KB, and a direct read issued while a row
+       waits for the same port
+     - ``test-rob``, ``grad_modes``
+   * - ``c_direct_beat``
+     - the reorder buffer passes a direct-read beat to the gradient unit
+     - ``test-rob``, every backward case
+   * - ``c_ow_grad_split``, ``c_ow_grad_end``
+     - a backward row's first write burst cut at a 4 KB boundary, and a
+       backward job's status taken after its last row
+     - ``test-ow``, every backward case for the status
+   * - ``c_upd_write``
+     - the cache writes a beat of a row updated by a backward job
+     - ``test-hot``, ``grad_pinned``
 
 Model test
 ----------

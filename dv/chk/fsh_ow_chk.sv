@@ -244,9 +244,10 @@ module fsh_ow_chk
   else $error("fsh_ow_chk: row answered with no row open");
 
   // Cover points
+  // A row's first burst is cut short only at a page end
   c_ow_grad_split :
-  cover property (grad_burst_valid && int'(grad_burst_addr[11:BEAT_OFFSET_W]) +
-      int'(grad_burst_len) == PAGE_BEATS - 1 && !grad_row_idle);
+  cover property (grad_burst_valid && grad_row_idle &&
+      int'(grad_ow_beat.beats) > int'(grad_burst_len) + 1);
 
   c_ow_grad_end :
   cover property (grad_ow_end_valid && ow_grad_end_ready);
