@@ -422,6 +422,74 @@ closure still lacks.
        after the job, and whose completion poll comes at another random
        cycle. CI measures one seed only.
 
+Backward scatter-add
+====================
+
+Backward jobs are built, wired on every build and pass their unit and
+top-level tests in CI. The feature's closure has not been done, so the
+items below stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - The throughput target of the backward job is not measured
+     - No measurement run exists yet for the target at D = 128 with 32
+       lookups a bag, half of them to 16 hot rows. The flush issues its row
+       reads in entry order, so a read held for a pending write response
+       also holds every later read of its group, and with hot rows in
+       consecutive groups this may cost throughput.
+   * - The gradient unit is not synthesized or laid out
+     - ``fsh_grad`` is not in ``SYN_UNITS``, so the top's synthesis figures
+       leave it out, and no layout run exists. Paths that may be long at
+       400 MHz: the tag RAM output through the 42-bit way compare to the
+       close decision and the next tag read enable, the encoder and
+       injection into the accumulator write, the landing RAM output into
+       the flush adders without a register, and the compare of a row read
+       against the 128 slots of the write-address table. The changes that
+       the backward job made to the command processor, index fetch,
+       issuer, reorder buffer, output writer and cache are not synthesized
+       again either, and their layouts in the README predate them. The
+       index fetch's table-major walk puts one more mux level before the
+       ring-valid select of the gather path.
+   * - No formal proof or mutant rows of the gradient unit
+     - The group rules, the replay on a close and the address-matched read
+       hold are checked by the Murphi pipeline model, by concurrent
+       assertions in the gradient unit's checkers in every unit and
+       top-level run, and by the tests. No SymbiYosys proof covers them and
+       no mutant row is drawn from the unit's lines. The no-live-ID proof
+       covers direct reads.
+   * - A close re-compares the requests behind it instead of replaying them
+     - A request that has already read the closed half's tags is compared
+       again against the new half, where only the entries opened since the
+       close can be valid and are forwarded, in place of being squashed and
+       read again. The outcome is that of the replay in the architecture,
+       and it costs no cycle. The pipeline model models a replay.
+   * - The cache's write-update lags the output writer by a few cycles
+     - A row's beats reach the cache's data store about four cycles after
+       the output writer takes them. Only the job barrier keeps a later
+       gather from looking the row up before that, because the job
+       completes after its last write response, which comes later still.
+   * - The output writer relies on the gradient unit for the job end
+     - The output writer takes the backward job's status whenever no row
+       is partly sent. The gradient unit never offers it beside a row beat,
+       which a checker asserts, but the output writer does not enforce it.
+   * - A poisoned bag still takes a ``dY`` buffer slot
+     - A bag poisoned by its offsets reads no gradient but holds one of the
+       eight buffer slots while its rows pass, which can delay the reads of
+       the next bags.
+   * - The accumulator ECC counts can lag
+     - When both halves read 32 codewords with errors in one cycle, the
+       count port carries the excess in a saturating carry of 255 over the
+       next cycles.
+   * - The release model of ``make model`` runs past its limit on two cores
+     - ``rob_release`` reaches 2.42 of its 2.93 million states in 300 s with
+       two threads, so ``make model`` fails there. It passes with all
+       threads of an eight-core machine. The gradient models pass on two
+       threads (Verification, section Murphi models).
+
 Features not yet built
 ======================
 
@@ -431,8 +499,6 @@ Features not yet built
 
    * - Feature
      - State
-   * - Backward scatter-add of gradients with deduplication
-     - Later work of the requirements, not started.
    * - Per-feature dimensions with projection
      - Later work of the requirements, not started. Every table's D must
        equal the job's D.
