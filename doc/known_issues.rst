@@ -486,9 +486,11 @@ items below stand.
        next cycles.
    * - The release model of ``make model`` runs past its limit on two cores
      - ``rob_release`` reaches 2.42 of its 2.93 million states in 300 s with
-       two threads, so ``make model`` fails there. It passes with all
-       threads of an eight-core machine. The gradient models pass on two
-       threads (Verification, section Murphi models).
+       two threads on a loaded machine, so ``make model`` fails there. The
+       model is unchanged since its recorded pass, which used every core,
+       and it was not run again on more threads. The message model and the
+       gradient pipeline model pass on two threads (Verification, section
+       Murphi models).
 
 Features not yet built
 ======================
