@@ -26,15 +26,16 @@ block through `sw/fsh_regs.h`.
 
 ## Status
 
-All ten units of release 1.0 and the pinned hot-row cache (`fsh_hot`) are
-built and wired in `fsh_top`. Jobs run end to end on three tested builds, and every output byte and completion entry is compared with
+All ten units of release 1.0, the pinned hot-row cache (`fsh_hot`) and the
+gradient unit of the backward scatter-add (`fsh_grad`) are built and wired
+in `fsh_top`. Jobs run end to end on three tested builds, and every output byte and completion entry is compared with
 the reference model bit for bit:
 
 | Build | Parameters | Role |
 |---|---|---|
-| default | 2 read ports, 64 IDs a port, 16 by 16 array, D_MAX 256, F_MAX 64, cache of 256 sets, 4 ways, 1,024 beats | shipped |
-| small | 1 read port, 64 IDs a port, 8 by 8 array, D_MAX 64, F_MAX 16, cache of 128 sets, 4 ways, 512 beats | shipped |
-| mid | 2 read ports, 16 IDs a port, 8 by 8 array, D_MAX 128, F_MAX 40, cache of 64 sets, 2 ways, 256 beats | tested only |
+| default | 2 read ports, 64 IDs a port, 16 by 16 array, D_MAX 256, F_MAX 64, cache of 256 sets, 4 ways, 1,024 beats, gradient groups of 128 words, 64 sets, 4 ways | shipped |
+| small | 1 read port, 64 IDs a port, 8 by 8 array, D_MAX 64, F_MAX 16, cache of 128 sets, 4 ways, 512 beats, gradient groups of 64 words, 32 sets, 4 ways | shipped |
+| mid | 2 read ports, 16 IDs a port, 8 by 8 array, D_MAX 128, F_MAX 40, cache of 64 sets, 2 ways, 256 beats, gradient groups of 32 words, 8 sets, 2 ways | tested only |
 
 The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 (`fakeram7_256x256`, `fakeram7_64x256`, `fakeram7_256x32` and
@@ -42,9 +43,9 @@ The RAM wrappers map every array over 4,096 bits to ASAP7 macros
 and layout do. Simulation uses the behavioural
 arrays, and `test-top-macros` runs the top level on the macro models.
 
-Release 1.0 has every feature in the table below except the FP8 tables and
-the pinned hot-row cache, which were built after it as the first two of the
-later features. The cache meets its gather target after the row table was
+Release 1.0 has every feature in the table below except the FP8 tables,
+the pinned hot-row cache and the backward scatter-add, which were built
+after it as the first three of the later features. The cache meets its gather target after the row table was
 enlarged from 256 to 512 entries (see Measured results), and the four
 targets of release 1.0 were measured again on the sources with it. It meets
 setup at 400 MHz after synthesis, and so does the top linked with it from
@@ -53,12 +54,20 @@ closure is not complete: of its four parts only the lookup stage and the
 fill engine are laid out, and the layouts of the units it changed are not
 all redone. Its lookup and its fill engine's rules are proved by induction,
 and six mutant rows come from its lines.
+The backward scatter-add passes its unit tests and its directed and random
+top-level cases on the three builds, with every row write compared in order
+with the model's and every row read checked against the write responses of
+the row's earlier writes. Its closure has not been done: its throughput
+target is not measured, the gradient unit is not synthesized or laid out,
+no formal proof or mutant row covers it, and the units it changed were
+synthesized and laid out before the change.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
 The block passes lint, the tests, coverage, the formal proofs and the
-mutants. Every unit meets setup at 400 MHz after synthesis, with buffer
-trees but before placement, and the top linked from them does too. Every layout run in the Layout table passes at both corners,
+mutants. Every unit of release 1.0 and the cache met setup at 400 MHz after
+synthesis, with buffer trees but before placement, on the sources the
+synthesis table names, and so did the top linked from them. Every layout run in the Layout table passes at both corners,
 the larger units at reduced sizes or as their submodules, and the table
 marks the runs whose sources have changed since.
 
@@ -69,6 +78,7 @@ marks the runs whose sources have changed since.
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
 | Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds (seven of them on the default build only in CI) and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and formal proofs of the lookup and of the fill engine's allocation and data-write rules; open closure items in the known issues |
+| Backward scatter-add of gradients with deduplication: backward jobs (kind 4), the table-major walk, coefficients of the three modes from FP32 or BF16 gradients, groups in two SECDED accumulator halves with the exact set rule and the close rule, the flush with the address-matched read hold, the cache write-update, counters and injection (after release 1.0) | built; unit tests `test-grad-collect`, `test-grad-flush` and `test-grad-unit`, backward jobs in `test-cmd`, `test-idx`, `test-rob`, `test-ow` and `test-hot`, and `test-top-grad` (directed cases and random rings of gather, pin and backward jobs on the three builds); closure not done, see the known issues |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
@@ -112,17 +122,17 @@ top is linked from the unit netlists.
 
 | Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target | Sources |
 |---|---|---|---|---|---|---|
-| `fsh_cmd` | 36,287 | 0 | 3,354 | 1374.6 | `make synth-fsh_cmd` | current |
-| `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | current |
-| `fsh_hot` | 87,503 | 40 | 10,911 | 312.1 | `make synth-fsh_hot` | current, with the wide macros |
-| `fsh_issue` | 9,279 | 0 | 616 | 1472.9 | `make synth-fsh_issue` | current |
-| `fsh_rob` | 164,672 | 84 | 19,736 | 349.3 | `make synth-fsh_rob` | current |
+| `fsh_cmd` | 36,287 | 0 | 3,354 | 1374.6 | `make synth-fsh_cmd` | before the backward scatter-add |
+| `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | before the backward scatter-add |
+| `fsh_hot` | 87,503 | 40 | 10,911 | 312.1 | `make synth-fsh_hot` | with the wide macros, before the backward scatter-add |
+| `fsh_issue` | 9,279 | 0 | 616 | 1472.9 | `make synth-fsh_issue` | before the backward scatter-add |
+| `fsh_rob` | 164,672 | 84 | 19,736 | 349.3 | `make synth-fsh_rob` | before the backward scatter-add |
 | `fsh_deq` (from parts) | 319,715 | 0 | 28,303 | 1260.6 | `make synth-fsh_deq` | current |
 | `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` | release 1.0 |
 | `fsh_spad` | 68,676 | 96 | 8,266 | 342.5 | `make synth-fsh_spad` | current |
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` | release 1.0 |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` | release 1.0 |
-| `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0 |
+| `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0, before the backward scatter-add |
 | `fsh_top` (linked) | 2,479,800 | 344 | 229,528 | 513.5 | `make synth-fsh_top SYN_RELINK=1` | linked from the unit netlists above, before the wide macros |
 
 The rows on current sources were synthesized and timed one or two at a
@@ -433,6 +443,10 @@ coverage.
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
+| `test-grad-collect` | the gradient unit's collect side against a NumPy model of the groups: repeats back to back and three lookups apart, closes by a full set and by full words, hits on the closing group, bag and row errors, one- and two-bit injection, every D, on four sizes |
+| `test-grad-flush` | the flush side with a behavioural collect side: out-of-order row reads with 4 KB splits, write responses held up to 600 cycles, the read hold, row errors, on one and two ports |
+| `test-grad-unit` | the whole gradient unit in sum mode against FP32 sums of the testbench, with rows, read hold, cache copy and counters checked |
+| `test-top-grad` | backward jobs at the top level against the model: each mode and gradient format, every D, closes by set and by words, replay, repeats, the read hold with write responses held back, ECC injection, every error, empty bags, T = 1 and T = F_MAX - 1, pinned rows updated over several steps, rings with gather and pin jobs, resets in mid-flush and mid-collection, and STOP |
 | `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
 | `test-top-directed` | the directed cases of the design review table and the interface corner cases, the hot-row cache cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
 | `test-measure` | the gather and overlap targets (`make measure-gather`, `make measure-overlap`); a missed target fails. The gather run also measures FP8 rows, which have no target. |
