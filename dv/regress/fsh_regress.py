@@ -150,6 +150,8 @@ def execute_case(args, run, case_dir):
         source = ["--random", str(run.seed), "--jobs", str(args.case_jobs), "--budget-beats", str(args.budget)]
         if not args.plain:
             source.append("--scenarios")
+        if args.backward:
+            source.append("--backward")
     else:
         run.jobs = directed_jobs(run.name, run.build)
         source = ["--case", os.path.join(CASES, run.name + ".json")]
@@ -167,6 +169,11 @@ def execute_case(args, run, case_dir):
         return
     seed, jobs = read_config(case_dir)
     run.seed = seed
+
+    # The generator draws the backward jobs of a random case from the jobs it
+    # already holds, so only the case can tell how many there are
+    if run.kind == "random" and args.backward:
+        run.jobs = jobs
     if jobs != run.jobs:
         run.miss_all(f"generator wrote {jobs} jobs, expected {run.jobs}")
         return
@@ -317,6 +324,7 @@ def main():
     parser.add_argument("--plain", action="store_true",
                         help="random cases of jobs only, without ring wrap, STOP, a full completion queue, "
                              "stray responses or ECC injection")
+    parser.add_argument("--backward", action="store_true", help="put backward jobs among the jobs of random cases")
     parser.add_argument("--parallel", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds one simulation may take")
     parser.add_argument("--python", default=sys.executable)

@@ -7,6 +7,8 @@ REGRESS_BUILDS  ?= $(TOP_BUILDS)
 REGRESS_SEEDS   ?= 1-160
 REGRESS_JOBS    ?= 4
 REGRESS_TIMEOUT ?= 1200
+# REGRESS_BACKWARD=0 leaves the backward jobs out of the random cases
+REGRESS_BACKWARD ?= 1
 
 .PHONY: regress
 regress:
@@ -15,8 +17,8 @@ regress:
 	@$(MAKE) --no-print-directory -j$(REGRESS_JOBS) $(addprefix regress-build/,$(REGRESS_BUILDS))
 	@$(PYTHON) dv/regress/fsh_regress.py --dir $(REGRESS_BUILD) --builds $(REGRESS_BUILDS) \
 	  --seeds "$(REGRESS_SEEDS)" --parallel $(REGRESS_JOBS) --timeout $(REGRESS_TIMEOUT) --python $(PYTHON) \
-	  $(foreach a,$(VLT_RUN),--sim-arg=$(a)) \
-	  $(foreach b,$(REGRESS_BUILDS),$(addprefix --case $(b)/,$(TOP_DIRECTED_$(b)) first_fp32_f2))
+	  $(if $(filter 1,$(REGRESS_BACKWARD)),--backward) $(foreach a,$(VLT_RUN),--sim-arg=$(a)) \
+	  $(foreach b,$(REGRESS_BUILDS),$(addprefix --case $(b)/,$(TOP_DIRECTED_$(b)) $(TOP_GRAD_$(b)) first_fp32_f2))
 
 regress-build/%:
 	@echo "regress: building tb_top, $* build"
