@@ -223,22 +223,35 @@ module fsh_grad
       .job_done          (job_done)
   );
 
-  // Direct reads, row reads first. The skid keeps a waiting request steady
-  // when a row read arrives behind a dY read.
+  // Direct reads, row reads first. A dY read that waits at the skid keeps
+  // its turn, because the skid takes only a steady offer.
 
   logic rd_in_ready;
+  logic rd_in_valid;
   drd_t rd_in;
+  logic rd_dy_held_q;
+  logic rd_pick_dy;
 
-  assign rd_in = row_rd_valid ? row_rd : dy_rd;
-  assign row_rd_ready = rd_in_ready;
-  assign dy_rd_ready = rd_in_ready && !row_rd_valid;
+  assign rd_pick_dy = rd_dy_held_q || !row_rd_valid;
+  assign rd_in_valid = rd_pick_dy ? dy_rd_valid : row_rd_valid;
+  assign rd_in = rd_pick_dy ? dy_rd : row_rd;
+  assign row_rd_ready = rd_in_ready && !rd_pick_dy;
+  assign dy_rd_ready = rd_in_ready && rd_pick_dy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_dy_held_q <= 1'b0;
+    end else begin
+      rd_dy_held_q <= rd_pick_dy && dy_rd_valid && !rd_in_ready;
+    end
+  end
 
   fsh_skid #(
       .WIDTH($bits(drd_t))
   ) u_rd_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (row_rd_valid || dy_rd_valid),
+      .in_valid (rd_in_valid),
       .in_ready (rd_in_ready),
       .in_data  (rd_in),
       .out_valid(grad_issue_rd_valid),

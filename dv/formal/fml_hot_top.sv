@@ -219,6 +219,16 @@ module fml_hot_top
     end
   end
 
+  // Keep the write-update idle, because its port is tied off here and the
+  // induction would otherwise start from a row update in flight
+  always_comb begin
+    if (rst_n) begin
+      a_hot_upd_idle :
+      assert (!u_hot.u_upd.u1_valid_q && !u_hot.u_upd.u2_valid_q && !u_hot.u_upd.u3_write_q &&
+              !u_hot.u_upd.u3_count_q);
+    end
+  end
+
 `ifdef FML_FILL_FREE
   // Invariants that make the induction close, with the fill engine's
   // outputs to the tag store cut free
