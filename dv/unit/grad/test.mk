@@ -44,3 +44,57 @@ test-grad-flush:
 	  done; \
 	done
 	@echo "PASS grad-flush"
+
+# Whole gradient unit against the reference model
+
+TESTS += grad
+
+GRAD_CASES_ci   := repeat close_set close_words halves errors inject inject_sum hold empty modes random
+GRAD_CASES_full := $(GRAD_CASES_ci)
+GRAD_SEEDS_ci   := 1
+GRAD_SEEDS_full := 1 2 3 4
+GRAD_RTL = $(filter-out rtl/fsh_top.sv,$(shell cat rtl/fsh.f))
+GRAD_CHK = dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_rr_arb_chk.sv \
+           dv/chk/fsh_ram_sp_chk.sv dv/chk/fsh_ram_1r1w_chk.sv $(sort $(wildcard dv/chk/fsh_grad*_chk.sv))
+# Build name, case generator build, then parameters
+GRAD_CONFIGS := default:default:-GNUM_RD_PORTS=2:-GD_MAX=256:-GGRAD_WORDS=128:-GGRAD_SETS=64:-GGRAD_WAYS=4 \
+                small:small:-GNUM_RD_PORTS=1:-GD_MAX=128:-GGRAD_WORDS=32:-GGRAD_SETS=8:-GGRAD_WAYS=2
+
+# Loops stay rolled and the C++ is compiled at -O1, to shorten the builds
+GRAD_VLT_FLAGS := --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
+
+.PHONY: test-grad
+test-grad:
+	@mkdir -p $(GRAD_BUILD)
+	@if ! echo " $(GRAD_RTL) " | grep -q ' rtl/fsh_grad.sv '; then \
+	  echo "FAIL grad: rtl/fsh_grad.sv is not listed in rtl/fsh.f"; exit 1; fi
+	@for cfg in $(GRAD_CONFIGS); do \
+	  name=$${cfg%%:*}; rest=$${cfg#*:}; model=$${rest%%:*}; params=$$(echo $${rest#*:} | tr ':' ' '); \
+	  for seed in $(GRAD_SEEDS_$(TEST_SIZE)); do \
+	    echo "grad: writing the $$name cases, seed $$seed"; \
+	    $(PYTHON) $(GRAD_DIR)/grad_case.py --build $$model --seed $$seed \
+	      --out $(GRAD_BUILD)/cases_$${name}_$$seed $(GRAD_CASES_$(TEST_SIZE)) || \
+	      { echo "FAIL grad: case generator, $$name build, seed $$seed"; exit 1; }; \
+	  done; \
+	  echo "grad: building the $$name build ($$params)"; \
+	  $(VERILATOR) $(VLT_FLAGS) --timescale 1ns/1ps --top-module tb_grad $$params $(GRAD_VLT_FLAGS) \
+	    -Mdir $(GRAD_BUILD)/obj_$$name -o tb_grad $(GRAD_RTL) $(GRAD_CHK) $(GRAD_DIR)/tb_grad.sv \
+	    > $(GRAD_BUILD)/build_$$name.log 2>&1 || \
+	    { tail -40 $(GRAD_BUILD)/build_$$name.log; echo "FAIL grad: $$name build"; exit 1; }; \
+	  for seed in $(GRAD_SEEDS_$(TEST_SIZE)); do \
+	    for case in $(GRAD_CASES_$(TEST_SIZE)); do \
+	      log=$(GRAD_BUILD)/run_$${name}_$${seed}_$$case.log; \
+	      echo "grad: running $$case on the $$name build, seed $$seed"; \
+	      rm -f $$log.rc; \
+	      { $(GRAD_BUILD)/obj_$$name/tb_grad $(VLT_RUN) +verilator+seed+$$seed +seed=$$seed \
+	          +case=$(GRAD_BUILD)/cases_$${name}_$$seed/$$case.txt; \
+	        echo $$? > $$log.rc; } 2>&1 | tee $$log; \
+	      if [ "$$(cat $$log.rc)" != 0 ] || ! grep -q "^PASS grad $$case" $$log || \
+	         grep -q '^ERROR\|^%Error\|Assertion failed' $$log; then \
+	        echo "FAIL grad: $$case, $$name build, seed $$seed"; failed="$$failed $$name/$$case/$$seed"; \
+	      fi; \
+	    done; \
+	  done; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL grad:$$failed"; exit 1; fi
+	@echo "PASS grad"
