@@ -1545,6 +1545,128 @@ that matched at the end of the run.
      - a pinned row updated by a backward job
      - ``grad_pinned``, ``grad_ring``
 
+Unit test
+---------
+
+``make test-grad`` runs ``fsh_grad`` alone against the reference model,
+with the checkers of ``fsh_grad``, of its flush engine parts and of the
+primitives bound. ``dv/unit/grad/grad_case.py`` lays out each job of a case
+in the model's memory image, runs it in the model and writes a case file.
+The testbench ``tb_grad`` plays the index fetch, the issuer with the
+reorder buffer, the output writer and the registers of the command
+processor.
+
+The generator forms the bag tokens and row requests from the memory image
+as the index fetch does. A bag poisoned by its offsets has no rows and the
+lower of its codes, a poisoned row request carries the address of row 0
+and weight 1.0, and a mean bag carries fp32(1/L). The generator stops when
+the model's bag codes or its number of contributions differ from what the
+streams imply. Only the gradients and the rows that lookups name go into
+the case file, so a read of any other beat fails.
+
+===================  =========================================================
+Line                 Contents
+===================  =========================================================
+``mem``, ``rderr``   a beat of the image before the job, a beat whose reads
+                     return SLVERR
+``job``              the job token fields, and whether the counters are
+                     cleared before the job
+``timing``           stream gaps, ready shares, read latency kind and the B
+                     delays of the job
+``bag``, ``row``     the bag tokens and row requests in stream order
+``inject``           a ``GRAD_INJECT`` value and the row request it precedes
+``dyread``           a gradient read of the model, or one that may be left out
+``rowread``          a row read in group order, with the writes of the row
+                     that must have their B responses first
+``write``, ``data``  a row write in order, with its beats
+``status``           the job status of the model
+``counters``         the six model counters since the last clear, and the
+                     bounds of ``GRAD_STALLS`` and ``GRAD_HOLDS``
+===================  =========================================================
+
+The testbench drives the two streams with random gaps and takes direct
+reads with a random ready. It splits each read at 4 KB and returns every
+burst after 1 to 20 cycles, after 190 to 210 cycles or after either at
+random, as the job's latency kind says. Each cycle a port sends one beat of
+a due burst picked at random, so bursts of one port interleave, and one
+cycle in ten it sends none. A row beat is accepted with a random ready. Each
+row gets ``ow_grad_row_done``, in row order, 2 to 30 cycles after its last
+beat, or 300 to 600 cycles for a share of the rows in some jobs, or 400
+cycles for a row that a later group reads again. The memory takes a row at
+its ``ow_grad_row_done``, so a read that does not wait sees the old row.
+``GRAD_INJECT`` is modelled as its register, armed until the unit's done
+pulse. A flip placed before row request k is written once the unit has been
+idle for 64 cycles with the requests before k and their bag tokens taken, so
+that the next word written is the one the model flips.
+
+The testbench checks the following:
+
+* Every row write equals the model's next one in address, beat count,
+  sample, feature, first and last flags and every word. A mismatch prints
+  the case, job and seed with the row address, beat, word, expected and
+  got values.
+* Every accepted row beat appears on ``grad_hot_upd`` in the same cycle.
+* The job status equals the model's, and it comes after the last row.
+* Every gradient and row read is one the model makes, with the model's
+  beat count, and every read the model needs is issued. A row read is
+  issued only once every earlier write of the row in group order has its
+  ``ow_grad_row_done``, and never while a write of the row waits for it.
+* The six model counters match the model since the last clear.
+  ``GRAD_STALLS`` must be zero without a merge and ``GRAD_HOLDS`` zero
+  without a row in two groups, and the hold case must see a hold.
+
+=======  ==========  =====  ==========  =========  =========
+Build    Read ports  D_MAX  GRAD_WORDS  GRAD_SETS  GRAD_WAYS
+=======  ==========  =====  ==========  =========  =========
+default  2           256    128         64         4
+small    1           128    32          8          2
+=======  ==========  =====  ==========  =========  =========
+
+Every case runs on both builds with seed 1, and ``TEST_SIZE=full`` runs
+seeds 1 to 4.
+
+================  ============================================================
+Case              Contents
+================  ============================================================
+``repeat``        a row repeated back to back and three lookups apart, with no
+                  stream gaps, at D = 16 and ``D_MAX``
+``close_set``     a set filled past its ways, each close followed at once by
+                  a row of the closing group, at D = 16 and 64
+``close_words``   more distinct rows at ``D_MAX`` than the words of a group
+                  hold, spread over the sets
+``halves``        many groups on both halves, hot rows in consecutive groups
+``errors``        offsets negative, decreasing and failed, indices out of
+                  range and failed, a failed weight, failed gradient and
+                  destination row reads
+``inject``        flips into new entries and sums, in data and check bits,
+                  one bit above the codeword, the same bit twice, and a flip
+                  left armed by a job without rows
+``inject_sum``    double flips into sums, found at the flush and by the next
+                  addition of the row
+``hold``          rows in consecutive groups with B held 400 cycles
+``empty``         empty mean bags, a job of poisoned bags, a job with no rows
+``every_d``       every D of the build, rows and gradients across 4 KB
+``modes``         every mode with FP32 and BF16 gradients, hot rows, shared
+                  tables, INT64 lists, special values
+``stress``        longer jobs with the streams apart, slow ports and late B
+``read_stall``    gradient and row reads waiting together on a stalled issuer
+``random``        random jobs with faults, flips and timing
+================  ============================================================
+
+``read_stall`` fails on the small build, as the known issues list, and
+``GRAD_KNOWN`` in ``dv/unit/grad/test.mk`` keeps that run from failing the
+group. Every other run passes. On an empty build folder, ``make test-grad
+VLT_JOBS=2`` took 117 s of CPU time (76 s of wall time) on a shared machine,
+most of it in the two builds.
+
+The unit test does not cover ``WR_ERR``, which the output writer adds, a
+reset in the middle of a job, counter saturation or a clearing write in the
+cycle of an increment. ``GRAD_STALLS`` and ``GRAD_HOLDS`` are only bounded,
+because the model has no timing. On the small build every close is also a
+close by a full set, because its 16 entries of at most two words fill the
+32 words exactly, so a close by words alone is tested on the default build
+only.
+
 Model test
 ----------
 

@@ -254,9 +254,13 @@ class JobBuilder:
         """Run the job in the model with the injections placed before their contributions."""
         engine = self.case.engine
         at = {}
+        self.injects = []
         for row, value in self.spec.get("injects", []):
             if not 0 <= row < max(len(self.rows), 1):
-                raise CaseError(f"injection at row {row} of a job of {len(self.rows)} rows")
+                if not self.spec.get("inject_anywhere"):
+                    raise CaseError(f"injection at row {row} of a job of {len(self.rows)} rows")
+                row %= max(len(self.rows), 1)
+            self.injects.append((row, value))
             at.setdefault(sum(self.contributing[:row]), []).append(value)
         self.case.engine.injects = at
         self.case.engine.contributions = 0
@@ -380,7 +384,7 @@ class Case:
             lines.append(f"bag {s} {last} {t} {length:x} {recip:08x} {poison} {err}")
         for addr, weight, poison, err in job.rows:
             lines.append(f"row {addr:012x} {weight:08x} {poison} {err}")
-        for row, value in spec.get("injects", []):
+        for row, value in job.injects:
             lines.append(f"inject {row} {value:06x}")
         for addr, count, optional in job.dy_reads:
             lines.append(f"dyread {addr:012x} {count} {optional}")
@@ -700,9 +704,57 @@ def case_random(case):
                   "ow_ready": int(rng.integers(20, 101)), "b_hold_pct": int(rng.choice([0, 0, 20]))}
         spec = {"dim": dim, "batch": batch, "mode": int(rng.integers(0, 3)), "bf16": bool(rng.random() < 0.5),
                 "idx64": bool(rng.random() < 0.3), "specials": bool(rng.random() < 0.3), "tables": tables,
-                "faults": faults, "injects": injects, "clear": bool(number == 0 or rng.random() < 0.5),
+                "faults": faults, "injects": injects, "inject_anywhere": True,
+                "clear": bool(number == 0 or rng.random() < 0.5),
                 "timing": timing}
         add_or_retry(case, spec)
+
+
+def case_every_d(case):
+    """Every D of the build, with rows and gradients across a 4 KB page."""
+    rng, build = case.rng, case.build
+    for dim in range(16, build.d_max + 1, 16):
+        rows = 64
+        base = fixed_table(case, dim, rows, page_offset=4096 - 4 * dim - 64)
+        bags = [[1, 0, 1], [2, 1], [int(rng.integers(0, rows)), 1]]
+        case.add_job({"dim": dim, "batch": 3, "mode": int(rng.integers(0, 3)), "bf16": bool(dim % 32),
+                      "dy_page_offset": 4096 - 64, "tables": [{"rows": rows, "base": base, "bags": bags}],
+                      "clear": True, "timing": {"lat": LAT_SHORT if dim % 48 else LAT_LONG}})
+
+
+def case_stress(case):
+    """Longer random jobs with the streams far apart, slow ports and late B responses."""
+    rng, build = case.rng, case.build
+    for number in range(4):
+        dim = pick_dim(rng, build)
+        batch = int(rng.integers(8, 25))
+        rows = int(rng.integers(50, 5000))
+        hot = [int(v) for v in rng.integers(0, rows, 12)]
+        tables = [{"rows": rows, "bags": random_bags(rng, batch, rows, hot, 0.6, (0, 12))}]
+        for _ in range(int(rng.integers(0, 3))):
+            tables.append({"share": 0, "bags": random_bags(rng, batch, rows, hot, 0.6, (0, 12))})
+        faults = [("dy_err", int(rng.integers(0, batch)), 1)] if rng.random() < 0.5 else []
+        timing = [{"bag_gap": 0, "row_gap": 70, "lat": LAT_LONG},
+                  {"bag_gap": 70, "row_gap": 0, "lat": LAT_MIXED, "b_hold_pct": 30},
+                  {"rd_ready": 30, "ow_ready": 30, "lat": LAT_SHORT, "b_min": 20, "b_max": 120},
+                  {"bag_gap": 0, "row_gap": 0, "rd_ready": 100, "ow_ready": 100, "lat": LAT_SHORT,
+                   "b_min": 1, "b_max": 2, "end_ready": 100}][number]
+        spec = {"dim": dim, "batch": batch, "mode": int(rng.integers(0, 3)), "bf16": bool(rng.random() < 0.5),
+                "idx64": bool(rng.random() < 0.3), "tables": tables, "faults": faults, "clear": number == 0,
+                "timing": timing}
+        case.add_job(spec)
+
+
+def case_read_stall(case):
+    """Gradient reads and destination row reads that wait together on a stalled issuer."""
+    rng, build = case.rng, case.build
+    for number, dim in enumerate((16, 64, build.d_max)):
+        batch = 24
+        rows = 4000
+        tables = [{"rows": rows, "bags": random_bags(rng, batch, rows, (), 0.0, (2, 6))}]
+        case.add_job({"dim": dim, "batch": batch, "mode": fm.MODE_SUM, "bf16": bool(number % 2), "tables": tables,
+                      "clear": True, "timing": {"bag_gap": 0, "row_gap": 0, "rd_ready": 10 + 10 * number,
+                                                "lat": LAT_SHORT, "ow_ready": 100}})
 
 
 def add_or_retry(case, spec):
@@ -722,7 +774,8 @@ def add_or_retry(case, spec):
 CASES = {"modes": case_modes, "repeat": case_repeat, "close_set": case_close_set, "close_words": case_close_words,
          "halves": case_halves, "errors": case_errors, "inject": case_inject,
          "inject_sum": case_inject_sum, "hold": case_hold,
-         "empty": case_empty, "random": case_random}
+         "empty": case_empty, "every_d": case_every_d, "stress": case_stress,
+         "read_stall": case_read_stall, "random": case_random}
 
 
 def main():

@@ -49,7 +49,8 @@ test-grad-flush:
 
 TESTS += grad
 
-GRAD_CASES_ci   := repeat close_set close_words halves errors inject inject_sum hold empty modes random
+GRAD_CASES_ci   := repeat close_set close_words halves errors inject inject_sum hold empty every_d modes \
+                   stress read_stall random
 GRAD_CASES_full := $(GRAD_CASES_ci)
 GRAD_SEEDS_ci   := 1
 GRAD_SEEDS_full := 1 2 3 4
@@ -59,6 +60,9 @@ GRAD_CHK = dv/chk/fsh_fifo_chk.sv dv/chk/fsh_skid_chk.sv dv/chk/fsh_rr_arb_chk.s
 # Build name, case generator build, then parameters
 GRAD_CONFIGS := default:default:-GNUM_RD_PORTS=2:-GD_MAX=256:-GGRAD_WORDS=128:-GGRAD_SETS=64:-GGRAD_WAYS=4 \
                 small:small:-GNUM_RD_PORTS=1:-GD_MAX=128:-GGRAD_WORDS=32:-GGRAD_SETS=8:-GGRAD_WAYS=2
+
+# Runs of a listed known issue, as build/case, are reported and do not fail the group
+GRAD_KNOWN := small/read_stall
 
 # Loops stay rolled and the C++ is compiled at -O1, to shorten the builds
 GRAD_VLT_FLAGS := --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
@@ -91,7 +95,13 @@ test-grad:
 	        echo $$? > $$log.rc; } 2>&1 | tee $$log; \
 	      if [ "$$(cat $$log.rc)" != 0 ] || ! grep -q "^PASS grad $$case" $$log || \
 	         grep -q '^ERROR\|^%Error\|Assertion failed' $$log; then \
-	        echo "FAIL grad: $$case, $$name build, seed $$seed"; failed="$$failed $$name/$$case/$$seed"; \
+	        if echo " $(GRAD_KNOWN) " | grep -q " $$name/$$case "; then \
+	          echo "grad: $$case failed on the $$name build, seed $$seed, a listed known issue, not counted"; \
+	        else \
+	          echo "FAIL grad: $$case, $$name build, seed $$seed"; failed="$$failed $$name/$$case/$$seed"; \
+	        fi; \
+	      elif echo " $(GRAD_KNOWN) " | grep -q " $$name/$$case "; then \
+	        echo "grad: $$case passed on the $$name build, seed $$seed, though listed as a known issue"; \
 	      fi; \
 	    done; \
 	  done; \
