@@ -149,7 +149,7 @@ Tests
        (``u_rd_skid`` in ``fsh_grad``) sees its input offer change while it
        is stalled, and ``fsh_skid_chk`` stops the run (``a_in_hold``). It
        happens on seeds 1 to 3 when gradient and row reads wait together
-       and the issuer takes a read in one cycle of ten to thirty. With the
+       and the issuer takes a read in one cycle of ten. With the
        assertions turned off, the rows, status and counters of the run
        match the model, and the default build passes the case. The run is
        listed in ``GRAD_KNOWN``, so it does not fail the group.
