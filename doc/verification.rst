@@ -1653,9 +1653,9 @@ Case              Contents
 ``random``        random jobs with faults, flips and timing
 ================  ============================================================
 
-``read_stall`` fails on the small build, as the known issues list, and
-``GRAD_KNOWN`` in ``dv/unit/grad/test.mk`` keeps that run from failing the
-group. Every other run passes. On an empty build folder, ``make test-grad
+``read_stall`` fails on the small build, and on the default build at seed 4,
+as the known issues list. ``GRAD_KNOWN`` in ``dv/unit/grad/test.mk`` keeps
+its runs from failing the group. Every other run passes. On an empty build folder, ``make test-grad
 VLT_JOBS=2`` took 117 s of CPU time (76 s of wall time) on a shared machine,
 most of it in the two builds.
 

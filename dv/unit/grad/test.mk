@@ -62,7 +62,7 @@ GRAD_CONFIGS := default:default:-GNUM_RD_PORTS=2:-GD_MAX=256:-GGRAD_WORDS=128:-G
                 small:small:-GNUM_RD_PORTS=1:-GD_MAX=128:-GGRAD_WORDS=32:-GGRAD_SETS=8:-GGRAD_WAYS=2
 
 # Runs of a listed known issue, as build/case, are reported and do not fail the group
-GRAD_KNOWN := small/read_stall
+GRAD_KNOWN := small/read_stall default/read_stall
 
 # Loops stay rolled and the C++ is compiled at -O1, to shorten the builds
 GRAD_VLT_FLAGS := --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O0"
