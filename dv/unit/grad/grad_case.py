@@ -81,7 +81,7 @@ class JobBuilder:
         self.build = case.build
 
     def lay_out(self):
-        spec, rng, mem = self.spec, self.rng, self.mem
+        spec, rng = self.spec, self.rng
         dim = spec["dim"]
         if dim % 16 or not 16 <= dim <= self.build.d_max:
             raise CaseError(f"D {dim} outside the build")
@@ -602,7 +602,7 @@ def case_errors(case):
 
 def case_inject(case):
     """Flips into new entries and into sums, in data and check bits, found in the loop or at the flush."""
-    rng, build = case.rng, case.build
+    build = case.build
     for dim in (16, min(build.d_max, 128)):
         a, b, c = 5, 6, 7
         bags = [[a, b, c], [a, a, 9], [b, 11, 12], [c, 13], [14, 15, a], [b, 16]]
@@ -652,14 +652,12 @@ def case_hold(case):
 
 def case_empty(case):
     """Empty bags in mean mode, a job of poisoned bags only, and a job with no bag rows at all."""
-    rng = case.rng
     bags = [[], [3], [], [3, 4], []]
     case.add_job({"dim": 48, "batch": 5, "mode": fm.MODE_MEAN, "tables": [{"rows": 8, "bags": bags}], "clear": True})
     case.add_job({"dim": 16, "batch": 3, "mode": fm.MODE_SUM, "tables": [{"rows": 8, "bags": [[1], [2], [3]]}],
                   "faults": [("offset_neg", 1, 1), ("range", 1, 0), ("dy_err", 2, 1)], "clear": False})
     case.add_job({"dim": 16, "batch": 1, "mode": fm.MODE_WSUM, "tables": [{"rows": 8, "bags": [[]]}] * 2,
                   "clear": False})
-    del rng
 
 
 def case_random(case):
