@@ -1615,6 +1615,9 @@ The testbench checks the following:
   ``GRAD_STALLS`` must be zero without a merge and ``GRAD_HOLDS`` zero
   without a row in two groups, and the hold case must see a hold.
 
+A run prints each job, flip and job result as it goes. With ``+trace`` it
+also prints every bag token, row request and read that the unit takes.
+
 =======  ==========  =====  ==========  =========  =========
 Build    Read ports  D_MAX  GRAD_WORDS  GRAD_SETS  GRAD_WAYS
 =======  ==========  =====  ==========  =========  =========

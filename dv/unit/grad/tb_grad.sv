@@ -437,7 +437,7 @@ module tb_grad;
     end
   end
 
-  // Read memory: bursts split at 4 KB, returned out of order across bursts
+  // Read memory with bursts split at 4 KB and returned out of order
   class burst_c;
     int port;
     longint due;
@@ -562,7 +562,7 @@ module tb_grad;
     end
   endtask
 
-  // Output writer: rows in the model's order, B responses in row order
+  // Output writer with B responses in row order
   write_c cur_write;
   int cur_beat;
   int write_next;
@@ -636,7 +636,7 @@ module tb_grad;
     end
   endtask
 
-  // Injection register: a write arms it, the unit's done pulse clears it
+  // Injection register, armed by a write and cleared by the unit's done pulse
   task automatic write_inject(logic [31:0] value);
     cmd_grad_inject.bit0 = value[6:0];
     cmd_grad_inject.bit1 = value[14:8];
