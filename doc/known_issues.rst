@@ -148,6 +148,14 @@ Tests
      - Reason
    * - The end stamp of a job without writes is checked against its bounds
      - The specification gives only a range for it.
+   * - ``make test-grad`` bounds ``GRAD_STALLS`` and ``GRAD_HOLDS`` only
+     - The model has no timing. The test requires no stalls without a
+       merge, no holds without a row in two groups, and a hold in the
+       ``hold`` case.
+   * - ``make test-grad`` writes ``GRAD_INJECT`` only while the unit is idle
+     - A flip is armed after 64 idle cycles, so that the model knows the
+       word it lands in. An arm in the cycle of an accumulator write, or
+       with additions in flight, is not tested.
    * - Top-level ECC injection is aimed by memory timing
      - The case ``ecc_inject`` holds back every other bag's rows for 2,000
        cycles so that the aimed vector is written first. The specification
