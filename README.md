@@ -78,7 +78,7 @@ marks the runs whose sources have changed since.
 | Row bursts over one or two ports, 4 KB split, reorder buffer, release window | built, unit test and top-level test |
 | FP32, FP16, BF16, INT8 and INT4 tables, sum, mean and weighted sum | built, unit test and top-level random jobs |
 | Pinned hot-row cache: pin, unpin-list and unpin-all jobs, lookups in gather jobs, SECDED data and scale-and-bias store, tag parity, counters and injection (after release 1.0) | built; unit test `test-hot` on three builds, hit rows in `test-rob`, pin jobs in `test-cmd`, top-level random jobs with pin and unpin jobs, and the directed cases `hot_*` on the default and small builds (seven of them on the default build only in CI) and `hot_ue_wide` on the mid build too, with every row burst of every top-level case compared with the model's, the gather target met by `make measure-hot`, and formal proofs of the lookup and of the fill engine's allocation and data-write rules; open closure items in the known issues |
-| Backward scatter-add of gradients with deduplication: backward jobs (kind 4), the table-major walk, coefficients of the three modes from FP32 or BF16 gradients, groups in two SECDED accumulator halves with the exact set rule and the close rule, the flush with the address-matched read hold, the cache write-update, counters and injection (after release 1.0) | built; unit tests `test-grad-collect`, `test-grad-flush` and `test-grad-unit`, backward jobs in `test-cmd`, `test-idx`, `test-rob`, `test-ow` and `test-hot`, and `test-top-grad` (directed cases and random rings of gather, pin and backward jobs on the three builds); closure not done, see the known issues |
+| Backward scatter-add of gradients with deduplication: backward jobs (kind 4), the table-major walk, coefficients of the three modes from FP32 or BF16 gradients, groups in two SECDED accumulator halves with the exact set rule and the close rule, the flush with the address-matched read hold, the cache write-update, counters and injection (after release 1.0) | built; unit tests `test-grad` against the model, `test-grad-collect`, `test-grad-flush` and `test-grad-unit`, backward jobs in `test-cmd`, `test-idx`, `test-rob`, `test-ow` and `test-hot`, and `test-top-grad` (directed cases and random rings of gather, pin and backward jobs on the three builds); closure not done, see the known issues |
 | FP8 E4M3 and E5M2 tables (after release 1.0) | built, every code of both encodings on every dequantizer lane, unit tests of the index fetch, reorder buffer and pooling unit, top-level random jobs and the directed cases `fp8_specials`, `fp8_nan_review`, `fp8_4k_rows`, `fp8_code7` and `fp8_all_formats` |
 | Pooling with interleaved bags, BF16 rounding | built, unit test and top-level test |
 | Scratchpad with SECDED, ECC injection, start gate | built, unit test and top-level case `ecc_inject` |
@@ -446,6 +446,7 @@ coverage.
 | `test-grad-collect` | the gradient unit's collect side against a NumPy model of the groups: repeats back to back and three lookups apart, closes by a full set and by full words, hits on the closing group, bag and row errors, one- and two-bit injection, every D, on four sizes |
 | `test-grad-flush` | the flush side with a behavioural collect side: out-of-order row reads with 4 KB splits, write responses held up to 600 cycles, the read hold, row errors, on one and two ports |
 | `test-grad-unit` | the whole gradient unit in sum mode against FP32 sums of the testbench, with rows, read hold, cache copy and counters checked |
+| `test-grad` | the whole gradient unit against the reference model on the default build and a build of 32 words, 8 sets and 2 ways: every mode and gradient format, every D, repeats, closes, reuse of halves over many groups, errors, ECC injection, write responses held back and a stalled issuer, with every row write, read, status and counter checked |
 | `test-top-grad` | backward jobs at the top level against the model: each mode and gradient format, every D, closes by set and by words, replay, repeats, the read hold with write responses held back, ECC injection, every error, empty bags, T = 1 and T = F_MAX - 1, pinned rows updated over several steps, rings with gather and pin jobs, resets in mid-flush and mid-collection, and STOP |
 | `test-top` | the first FP32 job at F = 2, then seeded random jobs over every format, mode, list width, error and output option on the three builds, with a reset in mid-traffic and the interaction latency checked on every sample |
 | `test-top-directed` | the directed cases of the design review table and the interface corner cases, the hot-row cache cases, ECC injection, stray responses after reset, exact stamps, and STOP or a filling completion queue cut off by a reset in mid-traffic, with the interaction latency checked on every sample |
