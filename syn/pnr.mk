@@ -91,8 +91,8 @@ PNR_DESIGN_hot_data  = fsh_hot_data
 PNR_PARAMS_hot_data  =
 # Widen the channels as for the read port, because with 72 fakeram7_256x32
 # macros a repair buffer between two of them found no site. The store now
-# holds 16 macros and takes the default utilization, because at 25% its
-# detailed route ran out of memory at 21.5 GB with four threads.
+# holds 16 macros. Its detailed route needs more memory than the machine
+# has at 25% and at the default 40% utilization (see the known issues).
 PNR_HALO_hot_data    = 6 6
 PNR_BLOCKAGE_hot_data = 1
 PNR_DESIGN_hot_fill  = fsh_hot_fill
