@@ -1562,7 +1562,9 @@ def random_case(seed, build, jobs, budget, scenarios=False, backward=False):
     if plan:
         add_scenarios(case, plan, seed, build)
     add_hot_jobs(case, seed, hot_slots(seed, count, plan))
-    if backward:
+    # The STOP, full queue and scratchpad flip checks count on the gather jobs
+    # alone, as for the pin jobs
+    if backward and not (plan and (plan["stop"] or plan["cq_full"] or plan["ecc_job"] is not None)):
         case["description"] += " with backward jobs"
         add_backward_jobs(case, seed, build)
     return case

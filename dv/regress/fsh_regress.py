@@ -242,10 +242,10 @@ def coverage(args, runs, build):
                 continue
             count("gathers with flags[6]", int(job.get("hot", False)))
             features = len(job["tables"]) + 1
-            count(f"mode {job['mode']}")
-            count(f"values {job['values']}")
+            count(f"mode {job.get('mode', 'sum')}")
+            count(f"values {job.get('values', case.get('values', 'normal'))}")
             for flag in ("idx64", "out_bf16", "dense_first", "dense_bf16"):
-                count(flag, int(job[flag]))
+                count(flag, int(job.get(flag, False)))
             if features % spec.array_n == 0:
                 count("F multiple of N")
             elif features % spec.array_n == 1:
