@@ -1602,14 +1602,14 @@ that matched at the end of the run.
    * - ``c_issue_direct_split``, ``c_issue_direct_beside_row``
      - a direct read split at 4 KB, and a direct read issued while a row
        waits for the same port
-     - ``test-rob``, ``grad_modes``
+     - ``test-rob``, and ``grad_modes`` for the split
    * - ``c_direct_beat``
      - the reorder buffer passes a direct-read beat to the gradient unit
      - ``test-rob``, every backward case
    * - ``c_ow_grad_split``, ``c_ow_grad_end``
      - a backward row's first write burst cut at a 4 KB boundary, and a
        backward job's status taken after its last row
-     - ``test-ow``, every backward case for the status
+     - ``test-ow``, ``grad_modes``
    * - ``c_upd_write``
      - the cache writes a beat of a row updated by a backward job
      - ``test-hot``, ``grad_pinned``
