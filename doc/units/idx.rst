@@ -384,7 +384,9 @@ outputs at random, and compares both streams field by field. It also checks
 that the last row of a bag never leaves before the bag token, that a table
 half stays busy until the job's last row and comes free soon after, that
 every read is aligned, at most 16 beats long, inside one 4 KB page and
-within the memory image, and that no live tag is reused. The bound checkers
+within the memory image, and that no live tag is reused. At the end of every
+run every offset ring entry must be free and every list data slot free or
+held for a next job. The bound checkers
 of the unit, its list fetch, offset fetch and row stage, the FIFOs, the skid
 buffer and the RAMs run in every test.
 

@@ -762,7 +762,9 @@ module tb_idx;
                   jobs_sent,
                   reads.size()
                   ));
-            break;
+
+            // Stop here, because the job sender may wait for rows that never come
+            $fatal(1, "FAIL idx %s: timed out at cycle %0d", dir, cycle);
           end
           if (rows_seen / 20000 != seen_rows_last / 20000) begin
             $display("idx: cycle %0d, %0d of %0d rows, %0d of %0d bags", cycle, rows_seen,
@@ -829,6 +831,21 @@ module tb_idx;
     if (idx_cmd_half_free !== 2'b11) error($sformatf("half free %b at the end", idx_cmd_half_free));
     if (bags_seen != bag_exp.size()) error($sformatf("%0d bags seen", bags_seen));
     if (rows_seen != row_exp.size()) error($sformatf("%0d rows seen", rows_seen));
+
+    // Every offset ring entry and list slot is back, apart from the beats held for a next job
+    if (int'(u_dut.u_off.off_free_q) != fsh_idx_pkg::OFF_RING_DEPTH) begin
+      error($sformatf("%0d offset ring entries free at the end", u_dut.u_off.off_free_q));
+    end
+    if (int'(u_dut.u_ilist.slot_free_q) + int'(u_dut.u_ilist.held_count_q) != 128 ||
+        int'(u_dut.u_wlist.slot_free_q) + int'(u_dut.u_wlist.held_count_q) != 128) begin
+      error($sformatf(
+            "list slots free at the end: %0d and %0d held, %0d and %0d held",
+            u_dut.u_ilist.slot_free_q,
+            u_dut.u_ilist.held_count_q,
+            u_dut.u_wlist.slot_free_q,
+            u_dut.u_wlist.held_count_q
+            ));
+    end
 
     // Next job starts before the previous one drains
     foreach (job_list[j]) begin
