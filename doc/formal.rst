@@ -250,7 +250,9 @@ is accepted. The checker requires the following:
   beats (``a_hot_write_free``).
 
 The harness ties the write-update port of backward jobs off, because an
-update rewrites the beats of a valid entry by design. In the simulation run
+update rewrites the beats of a valid entry by design, and it holds the
+update's pipeline registers idle as an invariant (``a_hot_upd_idle``), so
+that the induction does not start from an update in flight. In the simulation run
 of the checker, ``a_hot_write_free`` therefore applies to the fill engine's
 writes only, and ``fsh_hot_chk`` checks that an update writes exactly the
 beats of the hit entry.
