@@ -153,10 +153,11 @@ Tests
        scenario flips two bits of a pooled vector, ends with
        ``ECC_UNCORRECTED`` after job 4 reading 2 where the model expects 1
        (3 where it expects 2 on the mid build), so all six of its jobs count
-       as misses. The small build passes. The same run on the sources before
-       the backward scatter-add gives the same counts, so the cause lies in
-       how the case aims its flip or in the scratchpad's count, not in the
-       backward path. It has not been analysed.
+       as misses. The small build passes. The default build's run on the
+       sources before the backward scatter-add gives the same count, so the
+       cause lies in how the case aims its flip or in the scratchpad's count,
+       not in the backward path. It has not been analysed, and the mid
+       build was not run on the earlier sources.
    * - ``make test-grad`` bounds ``GRAD_STALLS`` and ``GRAD_HOLDS`` only
      - The model has no timing. The test requires no stalls without a
        merge, no holds without a row in two groups, and a hold in the
