@@ -279,7 +279,7 @@ def job_kinds(args, runs, build):
     """Jobs of each kind in the cases of a build, and the gathers that the model gives cache
     hits, counted from the generator's summaries."""
     counts = {"gather": 0, "gathers with hits": 0, "pin": 0, "unpin": 0, "unpin_all": 0,
-              "unreadable descriptors": 0, "unparsed lines": 0}
+              "backward": 0, "unreadable descriptors": 0, "unparsed lines": 0}
     for run in runs:
         try:
             with open(os.path.join(args.dir, build, run.name, "summary.txt")) as f:
@@ -293,7 +293,7 @@ def job_kinds(args, runs, build):
             elif words[4] == "B" and "hits" in words[:-1]:
                 counts["gather"] += 1
                 counts["gathers with hits"] += int(int(words[words.index("hits") + 1]) > 0)
-            elif words[4] in ("pin", "unpin", "unpin_all"):
+            elif words[4] in ("pin", "unpin", "unpin_all", "backward"):
                 counts[words[4]] += 1
             elif words[4] == "descriptor":
                 counts["unreadable descriptors"] += 1
