@@ -122,24 +122,27 @@ top is linked from the unit netlists.
 
 | Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target | Sources |
 |---|---|---|---|---|---|---|
-| `fsh_cmd` | 36,287 | 0 | 3,354 | 1374.6 | `make synth-fsh_cmd` | before the backward scatter-add |
+| `fsh_cmd` | 38,342 | 0 | 3,393 | 1299.9 | `make synth-fsh_cmd` | current |
 | `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | before the backward scatter-add |
 | `fsh_hot` | 87,503 | 40 | 10,911 | 312.1 | `make synth-fsh_hot` | with the wide macros, before the backward scatter-add |
-| `fsh_issue` | 9,279 | 0 | 616 | 1472.9 | `make synth-fsh_issue` | before the backward scatter-add |
+| `fsh_issue` | 10,338 | 0 | 673 | 1466.5 | `make synth-fsh_issue` | current |
 | `fsh_rob` | 164,672 | 84 | 19,736 | 349.3 | `make synth-fsh_rob` | before the backward scatter-add |
 | `fsh_deq` (from parts) | 319,715 | 0 | 28,303 | 1260.6 | `make synth-fsh_deq` | current |
 | `fsh_pool` (from parts) | 594,864 | 0 | 44,145 | 469.8 | `make synth-fsh_pool` | release 1.0 |
 | `fsh_spad` | 68,676 | 96 | 8,266 | 342.5 | `make synth-fsh_spad` | current |
 | `fsh_ia` (from parts) | 1,038,020 | 0 | 96,079 | 1230.3 | `make synth-fsh_ia` | release 1.0 |
 | `fsh_flat` | 27,722 | 32 | 3,159 | 925.5 | `make synth-fsh_flat` | release 1.0 |
-| `fsh_ow` | 32,852 | 0 | 2,405 | 1366.5 | `make synth-fsh_ow` | release 1.0, before the backward scatter-add |
+| `fsh_ow` | 36,630 | 0 | 3,265 | 1288.0 | `make synth-fsh_ow` | current |
 | `fsh_top` (linked) | 2,479,800 | 344 | 229,528 | 513.5 | `make synth-fsh_top SYN_RELINK=1` | linked from the unit netlists above, before the wide macros |
 
-The rows on current sources were synthesized and timed one or two at a
-time on the sources with the cache, the issuer and the reorder buffer with
-the 512-entry row table, which adds 20,372 cells and 8 macros to the
-reorder buffer. The rows of the pooling unit, the interaction array, the
-flatten unit and the output writer give their runs on release 1.0.
+The command processor, the issuer and the output writer were synthesized
+and timed one at a time on the sources with the backward scatter-add. The
+rows marked before the backward scatter-add were synthesized on the sources
+with the cache, the issuer and the reorder buffer with the 512-entry row
+table, which adds 20,372 cells and 8 macros to the reorder buffer, and the
+index fetch, the reorder buffer and the cache have changed since. The rows
+of the pooling unit, the interaction array and the flatten unit give their
+runs on release 1.0. The gradient unit is not synthesized.
 
 `fsh_ram_sp` tiles every whole 256 bits of an array's width with
 `fakeram7_256x256` (`fakeram7_64x256` in arrays of up to 64 words) and
@@ -422,7 +425,7 @@ coverage.
 | `make formal` | SymbiYosys proofs by induction at small sizes (2 by 2 array, D = 16, F up to 6, 4 IDs, the release order at F = 2, and the cache's lookup and fill engine at 4 sets of 2 ways). With one release-order task at a time and no compiler cache it took 1,595 s of CPU time, of which the release-order proof took 1,040 s (`make formal FML_ROB_JOBS=1`), with a bounded check of the fill engine of 39 s where its proof now takes 125 s (`make formal-proofs FML_PROOFS="tags hot"`). The formal section of the test plan gives the harnesses, sizes, tasks and times. |
 | `make mutants` | The 39 one-line faults of `dv/mutants/table.tsv` (30 drawn across the units, 3 from the lines changed for FP8 tables, 3 from the lines of the hot-row cache and 3 from the files of its fill engine, tag store and data store), each applied to a copy and run against the test the table names until its first failing check. These are deliberate test bugs. Where the table names a start part (a build or seed of the test, given as make variables), that part runs first, and the whole test runs when it passes. A row whose line has moved is found again by its text, and a row whose text is gone leaves the table for `dv/mutants/removed.tsv` with the reason. Survivors are listed in `dv/mutants/survivors.tsv`, and an unlisted survivor fails. |
 | `make mutants-equiv` | eqy proofs that the rows listed as equivalent (m24, m28, m38) do not change their module, on the parameters of every tested build. |
-| `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build at full size, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
+| `make regress` | Seeded random jobs on all three builds and the directed cases that `test-top-directed` runs on each build at full size, scored job by job. A random case can wrap the descriptor ring, set STOP, fill the completion queue, send stray responses and flip ECC bits. Random cases also draw backward jobs (`REGRESS_BACKWARD=0` leaves them out), and the backward directed cases run on each build too. It prints the share of bit-exact jobs, the jobs of each kind with the gathers that hit the cache, and every miss with its job and seed. Outside CI. |
 | `make measure-gather-seeds` | The BF16 case of `make measure-gather` on the same memory contents at the testbench seeds in `GATHER_SEEDS` (1 to 32 unless set), with the figures and the job time between the stamps of each run and their mean, least and greatest values. It has no target. Outside CI. |
 | `make synth` | Synthesis and post-synthesis timing, see above. Outside CI. |
 | `make pnr` | Layout runs of the stock flow, unit by unit, and the netlist checks (`dv/gate/`), see above. Outside CI. |
