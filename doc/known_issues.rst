@@ -466,10 +466,12 @@ items below stand.
        close decision and the next tag read enable, the encoder and
        injection into the accumulator write, the landing RAM output into
        the flush adders without a register, and the compare of a row read
-       against the 128 slots of the write-address table. The changes that
-       the backward job made to the command processor, index fetch,
-       issuer, reorder buffer, output writer and cache are not synthesized
-       again either, and their layouts in the README predate them. The
+       against the 128 slots of the write-address table. The command
+       processor, the issuer and the output writer meet setup after
+       synthesis with the backward job's changes, but the index fetch, the
+       reorder buffer and the cache are not synthesized again, and the
+       layouts in the README of every unit the backward job changed predate
+       the change. The
        index fetch's table-major walk puts one more mux level before the
        ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit

@@ -59,8 +59,9 @@ top-level cases on the three builds, with every row write compared in order
 with the model's and every row read checked against the write responses of
 the row's earlier writes. Its closure has not been done: its throughput
 target is not measured, the gradient unit is not synthesized or laid out,
-no formal proof or mutant row covers it, and the units it changed were
-synthesized and laid out before the change.
+no formal proof or mutant row covers it, and of the units it changed only
+the command processor, the issuer and the output writer are synthesized
+again.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
