@@ -399,21 +399,27 @@ closure still lacks.
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
      - ``hot_lookup``, ``hot_fill``, ``idx_row``, ``idx_bag``, ``issue``,
-       ``rob_win`` and ``ow`` have layouts on the sources with the cache. The data store's
-       first run failed detailed placement of a repair buffer between two of
-       its 72 macros, which the banks had before they took
-       ``fakeram7_256x256`` columns (16 macros now), its second run with wider halos failed macro placement
-       because the macros no longer fitted the die, and its third run at 25%
-       utilization has not finished. The tag store's first run was stopped
-       in detailed routing after over an hour with thousands of violations
-       at its macro pins, and its second run with wider halos was stopped
-       early in detailed routing to free memory. The command processor's
-       first run was stopped by the out-of-memory killer in detailed routing
-       at 11.8 GB, and its second run at 25% utilization has not finished.
-       The runs ``rob_rport`` and ``spad`` predate the 512-entry row table or
-       the scratchpad's poison flags. The runs marked current in
-       the README whose own files are unchanged import the package files,
-       which changed with the cache, and no proof covers them. No run that
+       ``rob_win`` and ``ow`` have layouts on the sources with the cache.
+       The data store missed in all of its runs. With 72
+       ``fakeram7_256x32`` macros its first run failed detailed placement of
+       a repair buffer between two macros, its second run with wider halos
+       failed macro placement, and its third run at 25% utilization did not
+       finish. With the 16 macros of the 256-bit tiling (41,804 cells), its
+       run at 25% utilization was stopped by the out-of-memory killer at
+       21.5 GB at 20% of the first detailed-route iteration with four
+       threads, and its run at the default 40% reached 19.7 GB at the same
+       point with two threads and was stopped before the machine ran out of
+       memory. Its best figure is that run's global route, with +194.2 ps of
+       setup slack at the slow corner and no violation at 20% of the
+       detailed route. The tag store's first run was stopped in detailed
+       routing after over an hour with thousands of violations at its macro
+       pins, and its second run with wider halos was stopped early in
+       detailed routing to free memory. The runs ``rob_rport`` and ``spad``
+       predate the 512-entry row table or the scratchpad's poison flags, and
+       the scratchpad has not been laid out at its full 64 lanes with the
+       256-bit tiling. The runs marked current in the README whose own files
+       are unchanged import the package files, which changed with the cache
+       and the backward scatter-add, and no proof covers them. No run that
        holds cache logic allows ``make gate-top`` (see the README).
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the
