@@ -263,21 +263,25 @@ well. The runs marked current whose
 own files are unchanged still import the package files, which changed with
 the cache, and no proof covers them yet.
 
-The cache is laid out as its four parts. The data store's runs below were
-made with the old mapping of its banks, 72 `fakeram7_256x32` macros in
+The cache is laid out as its four parts. The data store's first three runs
+were made with the old mapping of its banks, 72 `fakeram7_256x32` macros in
 place of the present 8 `fakeram7_256x256` and 8 `fakeram7_256x32`. Its
 first run (`hot_data`) stopped in global routing, because the timing repair
 placed a buffer between two of its 72 macros where no site was free. Its second run,
 with 6 µm halos and a 1 µm blockage (`PNR_HALO_hot_data` and
 `PNR_BLOCKAGE_hot_data` in `syn/pnr.mk`), stopped in macro placement
 because the macros with their halos no longer fitted the die, and its third
-run at 25% utilization has not finished. The tag store's first run was
+run at 25% utilization did not finish. With the 256-bit tiling the store
+has 41,804 cells, and both runs of it (25% utilization with four threads,
+then the default 40% with two) ran out of memory at 20% of the first
+detailed-route iteration, at 21.5 GB and 19.7 GB, with +194.2 ps of setup
+slack at the slow corner after global routing. The tag store's first run was
 stopped in detailed routing with thousands of violations at its macro pins
 after over an hour, and its second run, with 6 µm halos at 30% utilization,
 was stopped early in detailed routing to free memory for the two-core CI
 run. The command processor's first run was stopped by the out-of-memory
 killer in detailed routing at 11.8 GB while other runs shared the machine,
-and its second run at 25% utilization has not finished, so its row gives
+and its second run at 25% utilization did not finish, so its row gives
 its layout before the cache.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
