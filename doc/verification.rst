@@ -1774,16 +1774,12 @@ Measured coverage
 
 The figures below come from the coverage stage of a clean ``.ci/run``
 (``make coverage-clean test COVERAGE=1`` and ``make coverage-report``) on
-the sources with the pinned hot-row cache and the 512-entry row table, on
-151 run files: every unit test
-group, ``test-macros``, the ``test-top`` and ``test-top-directed`` runs on
-all three builds and the measurements. Every one of the 119 cover points and
-covergroup bins was hit. The ci share of ``test-top-directed`` has since
-left out 24 of those runs, which hit no point that the others miss. With the
-top-level groups run again at the ci share and the unit groups' files of
-that run, ``make coverage-report`` gave the same figures and the same missed
-points from 127 run files. The package functions, reported only, had 46 of 62
-lines (74.2%) and 9 of 18 branches (50.0%).
+the sources with the backward scatter-add, on 209 run files: every unit
+test group, ``test-macros``, the ``test-top``, ``test-top-directed`` and
+``test-top-grad`` runs on all three builds and the measurements. Every one
+of the 143 cover points and covergroup bins was hit. The package
+functions, reported only, had 54 of 70 lines (77.1%) and 9 of 18 branches
+(50.0%).
 
 .. list-table::
    :header-rows: 1
@@ -1793,20 +1789,20 @@ lines (74.2%) and 9 of 18 branches (50.0%).
      - Lines
      - Branches
    * - cmd
-     - 455 of 455 (100%)
-     - 210 of 210 (100%)
+     - 494 of 494 (100%)
+     - 227 of 227 (100%)
    * - idx
-     - 678 of 678 (100%)
-     - 295 of 295 (100%)
+     - 699 of 699 (100%)
+     - 311 of 311 (100%)
    * - issue
-     - 137 of 137 (100%)
-     - 58 of 58 (100%)
+     - 157 of 157 (100%)
+     - 72 of 72 (100%)
    * - rob
-     - 504 of 504 (100%)
-     - 162 of 162 (100%)
+     - 521 of 521 (100%)
+     - 166 of 166 (100%)
    * - hot
-     - 527 of 528 (99.8%)
-     - 222 of 224 (99.1%)
+     - 591 of 592 (99.8%)
+     - 256 of 258 (99.2%)
    * - deq
      - 42 of 42 (100%)
      - 27 of 27 (100%)
@@ -1823,27 +1819,30 @@ lines (74.2%) and 9 of 18 branches (50.0%).
      - 158 of 158 (100%)
      - 73 of 73 (100%)
    * - ow
-     - 153 of 153 (100%)
-     - 88 of 88 (100%)
+     - 199 of 199 (100%)
+     - 127 of 127 (100%)
+   * - grad
+     - 804 of 807 (99.6%)
+     - 346 of 349 (99.1%)
    * - fp
      - 143 of 143 (100%)
      - 90 of 90 (100%)
    * - prims
-     - 156 of 156 (100%)
-     - 82 of 84 (97.6%)
+     - 158 of 158 (100%)
+     - 84 of 84 (100%)
    * - total
-     - 3,504 of 3,505 (100.0%)
-     - 1,523 of 1,527 (99.7%)
+     - 4,517 of 4,521 (99.9%)
+     - 1,995 of 2,000 (99.8%)
 
-The three missed points of ``fsh_hot`` are the saturation of a cache
+The six missed points of ``fsh_grad`` are the saturation of a counter and
+of the two carries of the accumulator's ECC counts, which no test counts up
+to, and the body of a pipeline loop of the flush engine that is empty at
+its present depth of one stage. The three missed points of ``fsh_hot`` are the saturation of a cache
 counter, which no test counts up to, and the default item of the fill
 engine's entry state register, which holds only listed states. The two
-missed branches of the primitives are the direct read-select arms of the
-RAM wrapper (``DIRECT_SELECT``), which only the cache's data banks take and
-only on the macro models, and ``test-top-macros`` runs without coverage.
-``test-macros`` has since added arrays with ``DIRECT_SELECT``, and the
-coverage has not been measured again.
-None of these points is excluded. The exclusions remove 27 points. The totals without them were last taken
+direct read-select arms of the RAM wrapper (``DIRECT_SELECT``), missed in
+earlier runs, are now reached by ``test-macros``. None of these points is
+excluded. The exclusions remove 27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
 the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
 has no points of its own, and the packages are reported only, as described
