@@ -1837,12 +1837,13 @@ functions, reported only, had 54 of 70 lines (77.1%) and 9 of 18 branches
 The six missed points of ``fsh_grad`` are the saturation of a counter and
 of the two carries of the accumulator's ECC counts, which no test counts up
 to, and the body of a pipeline loop of the flush engine that is empty at
-its present depth of one stage. The three missed points of ``fsh_hot`` are the saturation of a cache
-counter, which no test counts up to, and the default item of the fill
-engine's entry state register, which holds only listed states. The two
-direct read-select arms of the RAM wrapper (``DIRECT_SELECT``), missed in
-earlier runs, are now reached by ``test-macros``. None of these points is
-excluded. The exclusions remove 27 points. The totals without them were last taken
+its present depth of one stage. The three missed points of ``fsh_hot``
+are the saturation of a cache counter, which no test counts up to, and the
+default item of the fill engine's entry state register, which holds only
+listed states. The two direct read-select arms of the RAM wrapper
+(``DIRECT_SELECT``), missed in earlier runs, are now reached by
+``test-macros``. None of these points is excluded. The exclusions remove
+27 points. The totals without them were last taken
 before the pooling and multiplier changes (99.4% of the lines and 99.3% of
 the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
 has no points of its own, and the packages are reported only, as described
