@@ -542,8 +542,9 @@ until the output writer takes the flush engine's status. Each port's
 direct beat goes to the collect side when tag bit 8 is clear (a ``dY``
 vector) and to the flush engine when it is set (a destination row). Both
 sides' read requests share ``grad_issue_rd`` through a skid buffer. A
-waiting row read always goes first, and the skid keeps a request that the
-issuer has not taken steady when a row read arrives behind it. Every beat
+row read goes first, except that a ``dY`` read offered to the skid in a
+stalled cycle keeps its turn until the skid takes it, because the skid
+needs a steady offer. Every beat
 that the output writer accepts is copied to ``grad_hot_upd`` in the same
 cycle.
 
