@@ -414,7 +414,8 @@ closure still lacks.
        detailed route. The tag store's first run was stopped in detailed
        routing after over an hour with thousands of violations at its macro
        pins, and its second run with wider halos was stopped early in
-       detailed routing to free memory. The runs ``rob_rport`` and ``spad``
+       detailed routing to free memory. The command processor passes on the
+       sources with the backward scatter-add. The runs ``rob_rport`` and ``spad``
        predate the 512-entry row table or the scratchpad's poison flags, and
        the scratchpad has not been laid out at its full 64 lanes with the
        256-bit tiling. The runs marked current in the README whose own files

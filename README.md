@@ -279,10 +279,11 @@ slack at the slow corner after global routing. The tag store's first run was
 stopped in detailed routing with thousands of violations at its macro pins
 after over an hour, and its second run, with 6 µm halos at 30% utilization,
 was stopped early in detailed routing to free memory for the two-core CI
-run. The command processor's first run was stopped by the out-of-memory
-killer in detailed routing at 11.8 GB while other runs shared the machine,
-and its second run at 25% utilization did not finish, so its row gives
-its layout before the cache.
+run. The command processor's first run with the cache was stopped by the
+out-of-memory killer in detailed routing at 11.8 GB while other runs shared
+the machine, and its second run at 25% utilization did not finish. Its
+third, at 25% utilization with three threads on the sources with the
+backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -301,7 +302,7 @@ its layout before the cache.
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
 | `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
-| `cmd` | `fsh_cmd` | default build | 34,547 | 0 | 5162.6 | 1101.9 | 44.3 | 1325.3 | 36.9 | 0 | 0 | 73 | before the cache |
+| `cmd` | `fsh_cmd` | default build | 38,902 | 0 | 5640.0 | 890.7 | 38.4 | 1277.8 | 27.6 | 0 | 0 | 65 | current |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags, laid out with the old mapping |
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,252 | 0 | 1224.3 | 1165.7 | 50.6 | 1587.7 | 29.9 | 0 | 0 | 58 | earlier, with the cache, proved unchanged |
