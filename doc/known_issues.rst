@@ -476,9 +476,9 @@ items below stand.
        against the 128 slots of the write-address table. The command
        processor, the issuer and the output writer meet setup after
        synthesis with the backward job's changes, but the index fetch, the
-       reorder buffer and the cache are not synthesized again, and the
-       layouts in the README of every unit the backward job changed predate
-       the change. The
+       reorder buffer and the cache are not synthesized again. The command
+       processor is laid out again with the change, and the layouts in the
+       README of the other units the backward job changed predate it. The
        index fetch's table-major walk puts one more mux level before the
        ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit
