@@ -253,10 +253,11 @@ means that the run was laid out on the present RTL of its design. The runs
 marked proved unchanged were laid out on earlier sources, and
 `make layout-equiv` proves their RTL unchanged since the commit they were
 laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
-before the cache, before the 512-entry row table or before the poison flags
-were laid out on sources that the pinned hot-row cache, the enlarged row
-table or the scratchpad's poison flags for a cache double error have since
-changed, and their figures are out of date. The runs marked laid out with
+before the cache, before the 512-entry row table, before the poison flags
+or before the backward scatter-add were laid out on sources that the pinned
+hot-row cache, the enlarged row table, the scratchpad's poison flags for a
+cache double error or the backward scatter-add have since changed, and
+their figures are out of date. The runs marked laid out with
 the old mapping hold single-port arrays that now map to the 256-bit-wide
 macros (see Synthesis), so their macro counts and figures are out of date as
 well. The runs marked current whose
@@ -289,16 +290,16 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 | earlier, proved unchanged |
 | `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 | earlier, proved unchanged |
-| `idx_bag` | `fsh_idx_bag` | none | 2,711 | 0 | 365.6 | 824.3 | 50.7 | 1197.6 | 40.0 | 0 | 0 | 48 | current |
+| `idx_bag` | `fsh_idx_bag` | none | 2,711 | 0 | 365.6 | 824.3 | 50.7 | 1197.6 | 40.0 | 0 | 0 | 48 | before the backward scatter-add |
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
-| `issue` | `fsh_issue` | default build | 9,840 | 0 | 1384.6 | 1266.1 | 42.8 | 1648.7 | 40.4 | 0 | 0 | 83 | current |
-| `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | earlier, with the cache, proved unchanged |
+| `issue` | `fsh_issue` | default build | 10,937 | 0 | 1527.2 | 1057.1 | 43.8 | 1654.0 | 38.1 | 0 | 0 | 12 | current |
+| `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | before the backward scatter-add |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 34.8 | 0 | 0 | 74 | current |
-| `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | current |
-| `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | current |
+| `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | before the backward scatter-add |
+| `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | before the backward scatter-add |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged |
-| `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | current |
+| `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | before the backward scatter-add |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
 | `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
 | `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
