@@ -407,6 +407,79 @@ optimization, except the reorder buffer and pooling tests, whose own `-O1`
 comes later on the Verilator command line and wins.
 
 CI fits in an hour on two cores. A clean run of `.ci/run` with an empty
+HOME on the sources with the backward scatter-add, pinned to two cores with
+`taskset` (so `nproc` gives 2 and the script takes the job counts of a
+two-core machine), while layout runs used other cores of the machine,
+passed all seven stages in 3,181 s (53 minutes), with 5,841 s of CPU time
+in the stages: test 2,481 s, mutants 1,333 s, formal 1,068 s,
+mutants-equiv 806 s, elab 81 s, lint 67 s and coverage 5 s. The test chain
+ended at 2,372 s and the mutant stage at 2,536 s, and the chain of lint,
+elab, formal and mutants-equiv ended last. A clean run of the same sources
+on all eight cores, while a layout and a regression shared them, passed in
+1,974 s (33 minutes) with 5,995 s of CPU time in the stages. On the sources
+with the cache, before the backward scatter-add, the two-core run took
+2,869 s (48 minutes) with 5,464 s of CPU time, and `make test-full` passed
+all 20 test groups of that time at full size, with all 91 directed runs, in
+2,602 s of CPU time without coverage.
+
+| Target | What it does |
+|---|---|
+| `make pnr` | every run, smallest first, then `make pnr-check` and `make gate` |
+| `make pnr-run-<run>` | one run from synthesis to the final report, then its check |
+| `make pnr-synth-<run>` | synthesis of one run only, to size it |
+| `make pnr-check` | reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
+| `make gate` | `make gate-reset` and `make gate-top` on one run |
+| `make layout-equiv` | eqy proofs that the RTL of each run laid out on earlier sources (`LAYOUT_EQUIV_RUNS`) is unchanged since the commit it was laid out from or that recorded its figures (`LAYOUT_EQUIV_BASE_<run>`), at the run's parameters with the RAM macros as black boxes |
+
+`PNR_SOURCE` points the runs at a copy of `rtl/` and `syn/`, so that a long
+run is kept apart from edits made while it runs.
+
+## Running the tests
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
+with bitwuzla, GNU make, ccache, `flock`, `/usr/bin/time` and Python 3.11 with the packages in
+`dv/requirements.txt`. The continuous integration script `.ci/run` installs
+the missing Debian packages and the Python packages into `build/venv`,
+checks every tool, and then runs the test command:
+
+```
+make lint coverage elab formal mutants mutants-equiv
+```
+
+It runs these in three parallel chains sized from `nproc`, compiles every
+Verilator build through ccache, and ends with each stage's wall and CPU
+time. The test stage runs every test group with coverage
+(`make coverage-clean test COVERAGE=1`), and the coverage stage reports on
+those runs (`make coverage-report`), so the tests run once.
+
+CI runs the ci share of the sized tests (`TEST_SIZE=ci`, the default).
+Two test groups are sized. The dequantizer test's ci share has 20,000 INT8
+rows of D = 256, each with its own (scale, bias) pair, and 2,000 INT4 rows,
+against 200,000 and 20,000 at full size, and it still puts every code on
+every lane and reaches every format and cover point. The ci share of
+`test-top-directed` leaves out 24 of its 40 small-build runs, each of a
+case that also runs on the default build, so CI runs 67 of the group's 91
+runs. The runs left out hit no coverage point that the group's other runs
+miss, with the points of each build counted apart. Every other test group runs the same
+seeds and cases in CI as at full size. `make test-full` runs every test
+group at full size and is not part of CI. Every Verilator build keeps
+its modules out of line (`-fno-inline`), which cuts the compile time of the
+testbenches with the 64 dequantizer lanes to a fraction. The testbenches of
+the hot-row cache, the command processor, the reorder buffer, the pooling
+unit and the RAM macros are compiled at `-O0` or `-O1` instead of `-O2`,
+with their loops left rolled (`--unroll-count 4`) and their own files left
+out of line coverage, because their runs take seconds and their builds took
+minutes (Verification, section Build options of the unit tests). The
+top-level testbench `tb_top` is compiled at `-O1`, also with its loops left
+rolled and the files in `dv/` left out of line coverage, and its cover
+points are still counted (Verification, section CPU time of the top-level
+groups). A mutant
+run stops at its first failing check (`STOP_ON_ERROR=1`), so the rest of its
+test group is skipped, and it compiles its testbenches without C++
+optimization, except the reorder buffer and pooling tests, whose own `-O1`
+comes later on the Verilator command line and wins.
+
+CI fits in an hour on two cores. A clean run of `.ci/run` with an empty
 HOME, pinned to two cores with `taskset` (so `nproc` gives 2 and the script
 takes the job counts of a two-core machine), while layout runs used the
 machine's other four cores, passed all seven stages in 2,869 s (48
