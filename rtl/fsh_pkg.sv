@@ -621,13 +621,11 @@ package fsh_pkg;
     logic [6:0] bit0;
   } grad_inject_t;
 
-  // Set of a destination row: address bits 47:6 folded by XOR, slice by slice from bit 6
+  // Set of a destination row: address bits 47:6 folded by XOR, slice by slice
+  // from bit 6. The cache's fold of the zero-extended bits gives exactly that.
   function automatic logic [GRAD_TAG_ADDR_W-1:0] grad_set_fold(
       logic [GRAD_TAG_ADDR_W-1:0] addr, int set_w);
-    grad_set_fold = '0;
-    for (int bit_index = 0; bit_index < GRAD_TAG_ADDR_W; bit_index++) begin
-      grad_set_fold[bit_index%set_w] ^= addr[bit_index];
-    end
+    return GRAD_TAG_ADDR_W'(hot_set_fold(HOT_TAG_ADDR_W'(addr), set_w));
   endfunction
 
   // Accumulator words of a row of D elements
