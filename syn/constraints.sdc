@@ -7,8 +7,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
 # Every port faces a neighbouring unit or an AXI interconnect that registers
-# it, so 20% of the period is left to the far side. The minimum is the
-# clock-to-Q of the far flop, which keeps hold checks on ports meaningful.
+# it, so 20% of the period is left to the far side. An input may change
+# io_min after the edge, the far flop's clock-to-Q. An output must in turn
+# hold io_min after the edge, so its minimum delay is negative. Both sides
+# of a unit boundary then assume the same 50 ps.
 set io_max [expr {0.20 * $clk_period}]
 set io_min [expr {0.02 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
@@ -32,7 +34,7 @@ if {[info exists ::env(FSH_LAYOUT)]} {
 set_input_delay -max $io_max -clock clk {*}$io_reference $data_inputs
 set_input_delay -min $io_min -clock clk {*}$io_reference $data_inputs
 set_output_delay -max $io_max -clock clk {*}$io_reference [all_outputs]
-set_output_delay -min $io_min -clock clk {*}$io_reference [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock clk {*}$io_reference [all_outputs]
 
 # Reset
 # Cut setup and recovery on every path from the reset before placement,
