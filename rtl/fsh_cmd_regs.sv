@@ -227,13 +227,10 @@ module fsh_cmd_regs
   logic                             inject_two_q;
   logic         [              6:0] inject_bit0_q;
   logic         [              6:0] inject_bit1_q;
-  logic         [              1:0] ecc_clear_q;
   logic                             hot_arm_q;
   hot_inject_t                      hot_inject_q;
-  logic         [ HOT_COUNTERS-1:0] hot_clear_q;
   logic                             grad_arm_q;
   grad_inject_t                     grad_inject_q;
-  logic         [GRAD_COUNTERS-1:0] grad_clear_q;
   logic         [             31:0] cycle_lo_q;
   logic         [             31:0] cycle_hi_q;
   logic                             cycle_lo_max_q;
@@ -416,14 +413,13 @@ module fsh_cmd_regs
     end
   end
 
-  // ECC injection and counter clears, a new arm wins over a done pulse
+  // ECC injection, a new arm wins over a done pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_arm_q  <= 1'b0;
       inject_two_q  <= 1'b0;
       inject_bit0_q <= '0;
       inject_bit1_q <= '0;
-      ecc_clear_q   <= '0;
     end else begin
       if (wr_inject) begin
         inject_arm_q  <= inject_next[INJECT_ARM];
@@ -433,16 +429,14 @@ module fsh_cmd_regs
       end else if (spad_cmd_inject_done) begin
         inject_arm_q <= 1'b0;
       end
-      ecc_clear_q <= {wr_uncorrected, wr_corrected};
     end
   end
 
-  // Cache injection and counter clears, a new arm wins over a done pulse
+  // Cache injection, a new arm wins over a done pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hot_arm_q    <= 1'b0;
       hot_inject_q <= '0;
-      hot_clear_q  <= '0;
     end else begin
       if (wr_hot_inject) begin
         hot_arm_q           <= hot_inject_next[INJECT_ARM];
@@ -454,16 +448,14 @@ module fsh_cmd_regs
       end else if (hot_cmd_inject_done) begin
         hot_arm_q <= 1'b0;
       end
-      hot_clear_q <= wr_hot_count & HOT_CLEARABLE;
     end
   end
 
-  // Accumulator injection and counter clears, a new arm wins over a done pulse
+  // Accumulator injection, a new arm wins over a done pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grad_arm_q    <= 1'b0;
       grad_inject_q <= '0;
-      grad_clear_q  <= '0;
     end else begin
       if (wr_grad_inject) begin
         grad_arm_q             <= grad_inject_next[INJECT_ARM];
@@ -474,7 +466,6 @@ module fsh_cmd_regs
       end else if (grad_cmd_inject_done) begin
         grad_arm_q <= 1'b0;
       end
-      grad_clear_q <= wr_grad_count;
     end
   end
 
@@ -600,14 +591,14 @@ module fsh_cmd_regs
   assign cmd_spad_inject_two = inject_two_q;
   assign cmd_spad_inject_bit0 = inject_bit0_q;
   assign cmd_spad_inject_bit1 = inject_bit1_q;
-  assign cmd_spad_ecc_clear = ecc_clear_q;
+  assign cmd_spad_ecc_clear = {wr_uncorrected, wr_corrected};
 
   assign cmd_hot_inject_arm = hot_arm_q;
   assign cmd_hot_inject = hot_inject_q;
-  assign cmd_hot_count_clear = hot_clear_q;
+  assign cmd_hot_count_clear = wr_hot_count & HOT_CLEARABLE;
 
   assign cmd_grad_inject_arm = grad_arm_q;
   assign cmd_grad_inject = grad_inject_q;
-  assign cmd_grad_count_clear = grad_clear_q;
+  assign cmd_grad_count_clear = wr_grad_count;
 
 endmodule

@@ -308,15 +308,16 @@ the next edge. Writing ``ARM`` as zero disarms a pending injection. If the
 scratchpad can only pulse later than the flip, it must ignore the level
 until its pulse has been seen. A write to ``ECC_CORRECTED`` or
 ``ECC_UNCORRECTED`` produces a one-cycle pulse on ``cmd_spad_ecc_clear`` bit
-0 or bit 1 in the cycle after the write is accepted.
+0 or bit 1 in the cycle in which the write is accepted, so that a read
+accepted in the next cycle returns the cleared count.
 
 Cache counters and injection
 ----------------------------
 
 A write to ``HOT_LOOKUPS``, ``HOT_HITS``, ``HOT_ECC_CORRECTED``,
 ``HOT_ECC_UNCORR`` or ``HOT_TAG_PARITY`` produces a one-cycle pulse on its bit
-of ``cmd_hot_count_clear`` (the ``hot_cnt_e`` position) in the cycle after the
-write is accepted, whatever its data and byte strobes. Writes to
+of ``cmd_hot_count_clear`` (the ``hot_cnt_e`` position) in the cycle in which
+the write is accepted, whatever its data and byte strobes. Writes to
 ``HOT_ENTRIES`` and ``HOT_FILL`` are ignored. The cache clears the counter at
 the pulse, and the clear wins over an increment in that cycle.
 
@@ -331,7 +332,7 @@ Gradient unit counters and injection
 
 A write to any of the eight ``GRAD_*`` counter registers produces a
 one-cycle pulse on its bit of ``cmd_grad_count_clear`` (the ``grad_cnt_e``
-position) in the cycle after the write is accepted, whatever its data and
+position) in the cycle in which the write is accepted, whatever its data and
 byte strobes. ``cmd_grad_inject_arm`` and ``cmd_grad_inject`` follow the
 ``GRAD_INJECT`` fields, and ``grad_cmd_inject_done`` clears ``ARM`` at the
 next edge unless a ``GRAD_INJECT`` write is accepted in the same cycle.
