@@ -160,6 +160,9 @@ Registers
 =========
 
 The register file is 32 bits wide. Byte strobes are honoured for writes.
+A write to ``CQ_POP`` or to a counter that a write clears acts whatever its
+byte strobes. Bits that the table does not name read as zero and ignore
+writes.
 Reads and writes to unmapped addresses complete with OKAY, reads return zero
 and writes are ignored. A read and a write accepted in the same cycle are
 independent, and the read returns the value from before the write.
@@ -258,8 +261,8 @@ take effect only while ``ENABLE`` is clear and ``IDLE`` is set, and are ignored
 otherwise. A ``RING_SIZE`` write that takes effect also sets ``RING_HEAD`` and
 ``RING_TAIL`` to zero.
 
-``STOP`` keeps the engine from fetching further descriptors. Jobs in flight
-run to completion. ``IDLE`` is set when no job is in flight and no descriptor
+``STOP``, like a clear ``ENABLE``, keeps the engine from fetching further
+descriptors, and jobs in flight run to completion. ``IDLE`` is set when no job is in flight and no descriptor
 fetch is outstanding, so software quiesces the engine by setting ``STOP`` and
 waiting for ``IDLE`` before a reset.
 
@@ -441,7 +444,9 @@ Indices are signed integers of the index width. An index below zero or at or
 above the table's ``rows`` (an index equal to ``rows`` is out of range)
 poisons the bag with ``IDX_RANGE``, and no row read is issued for it. An
 index or weight that came from a failed read poisons the bag with ``RD_ERR``.
-Weights are FP32 values at ``weight_addr`` + 4 x position.
+An offset or index that came from a failed read is not range-checked and
+gives ``RD_ERR`` only. The other lookups of such a bag are still looked up
+and read. Weights are FP32 values at ``weight_addr`` + 4 x position.
 
 Rows
 ----
@@ -516,8 +521,9 @@ i mod s = k. For example, with 256 sets the set is the XOR of address bits
 
 A row request hits when its job sets ``flags[6]`` and one valid entry of its
 set has the request's address bits 47:4, table format and D. Row requests of
-the dense vector, and row requests already poisoned (an index out of range,
-a bag with an offset or list read error), are never looked up. A lookup
+the dense vector, and row requests already poisoned (an index out of range
+or from a failed read, a weight from a failed read, and every request of a
+bag poisoned by its offsets), are never looked up. A lookup
 that hits reads the row from the cache and issues no row burst. A row
 request that misses is read from memory as described under Rows. The row
 bursts of a gather job are therefore exactly the bursts of its rows that
@@ -774,7 +780,8 @@ gradients with one read of pitch/64 beats per non-empty bag, also split at
 every earlier write of that row, so a row in two consecutive groups reads
 the value of the first write. The order of reads is otherwise free, and
 reads of the next group can be issued while the rows of the previous group
-are still being written.
+are still being written. Two destination rows of a job must either have the
+same address or not overlap, and the result is undefined otherwise.
 
 Errors
 ------

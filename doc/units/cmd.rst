@@ -276,8 +276,6 @@ follows.
   of a failed beat are meaningless.
 * The ``RING_TAIL`` range check compares bits 15:0 after byte strobes are
   applied. Bits 31:16 are ignored.
-* A write to ``CQ_POP``, ``ECC_CORRECTED`` or ``ECC_UNCORRECTED`` acts
-  whatever its data and byte strobes.
 * When a sticky status bit is set by an event and cleared by a write in the
   same cycle, the event wins. When ``spad_cmd_inject_done`` arrives in the
   cycle of an ``ECC_INJECT`` write, the write wins, and the same holds for
@@ -317,7 +315,7 @@ Cache counters and injection
 A write to ``HOT_LOOKUPS``, ``HOT_HITS``, ``HOT_ECC_CORRECTED``,
 ``HOT_ECC_UNCORR`` or ``HOT_TAG_PARITY`` produces a one-cycle pulse on its bit
 of ``cmd_hot_count_clear`` (the ``hot_cnt_e`` position) in the cycle in which
-the write is accepted, whatever its data and byte strobes. Writes to
+the write is accepted. Writes to
 ``HOT_ENTRIES`` and ``HOT_FILL`` are ignored. The cache clears the counter at
 the pulse, and the clear wins over an increment in that cycle.
 
@@ -332,8 +330,8 @@ Gradient unit counters and injection
 
 A write to any of the eight ``GRAD_*`` counter registers produces a
 one-cycle pulse on its bit of ``cmd_grad_count_clear`` (the ``grad_cnt_e``
-position) in the cycle in which the write is accepted, whatever its data and
-byte strobes. ``cmd_grad_inject_arm`` and ``cmd_grad_inject`` follow the
+position) in the cycle in which the write is accepted.
+``cmd_grad_inject_arm`` and ``cmd_grad_inject`` follow the
 ``GRAD_INJECT`` fields, and ``grad_cmd_inject_done`` clears ``ARM`` at the
 next edge unless a ``GRAD_INJECT`` write is accepted in the same cycle.
 
