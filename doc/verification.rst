@@ -871,6 +871,45 @@ give the same results here. Their timing is checked by ``make synth``.
 ``make test-top-macros`` builds ``tb_top`` on the default build with the
 macro models and runs ``first_fp32_f2`` and one random job.
 
+Port constraints
+----------------
+
+``make test-sdc`` times ``syn/constraints.sdc`` with OpenSTA on a netlist of
+two ASAP7 cells (``dv/sdc/fsh_sdc_hold.v``). A ``DFFHQNx1_ASAP7_75t_R`` flop
+takes its D from the input ``in_data``, and its QN drives an
+``INVx1_ASAP7_75t_R`` to the output ``out_data``. The test reads the five
+RVT FF Liberty files that the layout runs use at the fast (BC) corner and
+then the constraints with ``FSH_LAYOUT`` set, as a layout run does. The
+clock is ideal. The port delays are read back from what OpenSTA writes with
+``write_sdc``.
+
+==================================  ===========================================
+Check                               Must be
+==================================  ===========================================
+clock period                        2,500 ps
+``in_data`` delays                  500 ps maximum, 50 ps minimum
+``out_data`` delays                 500 ps maximum, -50 ps minimum
+reference pin of every port delay   ``u_flop/CLK``
+hold slack at ``out_data``          negative
+==================================  ===========================================
+
+An input may change 50 ps after the edge, so every unit asks its
+neighbour's outputs to hold that long, which is a minimum output delay of
+-50 ps. The flop and inverter reach ``out_data`` in less than 50 ps at the
+fast corner, so the output must be reported as a hold violation. A positive
+minimum output delay would lower the requirement below zero, and the test
+would then fail because every flop meets it. With the constraints of this
+revision ``make test-sdc`` reports an arrival of 34.3 ps, a required time of
+50.0 ps and a slack of -15.7 ps at ``out_data``. It also prints the hold
+slack at ``u_flop/D`` (40.8 ps), which is not checked.
+
+The test fails on any line of the written constraints that it does not
+know, so a new port constraint in ``syn/constraints.sdc`` must be added to
+the test as well. It also fails when ``sta`` is not on the path, when
+``FLOW_HOME`` is not set or holds no ASAP7 libraries, and when OpenSTA stops
+with an error or runs longer than 120 s. You can time another constraints
+file with ``SDC_CONSTRAINTS=<file>``.
+
 Pinned hot-row cache
 ====================
 

@@ -364,8 +364,9 @@ run is kept apart from edits made while it runs.
 ## Running the tests
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
-with bitwuzla, GNU make, ccache, `flock`, `/usr/bin/time` and Python 3.11 with the packages in
-`dv/requirements.txt`. The continuous integration script `.ci/run` installs
+with bitwuzla, OpenSTA (`sta`), the OpenROAD flow scripts in `FLOW_HOME` for
+their ASAP7 libraries, GNU make, ccache, `flock`, `/usr/bin/time` and Python
+3.11 with the packages in `dv/requirements.txt`. The continuous integration script `.ci/run` installs
 the missing Debian packages and the Python packages into `build/venv`,
 checks every tool, and then runs the test command:
 
@@ -437,8 +438,9 @@ run is kept apart from edits made while it runs.
 ## Running the tests
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
-with bitwuzla, GNU make, ccache, `flock`, `/usr/bin/time` and Python 3.11 with the packages in
-`dv/requirements.txt`. The continuous integration script `.ci/run` installs
+with bitwuzla, OpenSTA (`sta`), the OpenROAD flow scripts in `FLOW_HOME` for
+their ASAP7 libraries, GNU make, ccache, `flock`, `/usr/bin/time` and Python
+3.11 with the packages in `dv/requirements.txt`. The continuous integration script `.ci/run` installs
 the missing Debian packages and the Python packages into `build/venv`,
 checks every tool, and then runs the test command:
 
@@ -526,6 +528,7 @@ coverage.
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
+| `test-sdc` | the port delays of `syn/constraints.sdc` as OpenSTA reads them in a layout run, and a hold violation at an output of two ASAP7 cells at the fast corner, which shows that the constraints check hold at outputs |
 | `test-grad-collect` | the gradient unit's collect side against a NumPy model of the groups: repeats back to back and three lookups apart, closes by a full set and by full words, hits on the closing group, bag and row errors, one- and two-bit injection, every D, on four sizes |
 | `test-grad-flush` | the flush side with a behavioural collect side: out-of-order row reads with 4 KB splits, write responses held up to 600 cycles, the read hold, row errors, on one and two ports |
 | `test-grad-unit` | the whole gradient unit in sum mode against FP32 sums of the testbench, with rows, read hold, cache copy and counters checked |
