@@ -205,7 +205,12 @@ one run at a time, and then runs the netlist checks. You need `FLOW_HOME` set
 to the flow scripts, Icarus Verilog and Verilator. Every run reads the same
 set-up (`syn/config.mk`, `syn/constraints.sdc` and the RAM macros of
 `syn/macros.mk`) with one 2,500 ps clock, separate minimum and maximum delays
-on every port, and is timed at the slow (WC) and fast (BC) corners. Layout
+on every port, and is timed at the slow (WC) and fast (BC) corners. Every
+port has 500 ps of external delay for setup. An input may change 50 ps after
+the clock edge, and an output must hold its value until 50 ps after it (a
+minimum output delay of -50 ps), so both sides of a unit boundary assume the
+same 50 ps and a run's hold figures cover its outputs. `make test-sdc`
+checks these budgets as a layout run reads them. Layout
 runs set `FSH_LAYOUT`, which keeps the reset recovery and removal checks that
 synthesis cuts and refers the port delays to the clock tree, as the comments
 in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
