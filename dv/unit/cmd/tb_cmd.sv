@@ -195,6 +195,7 @@ module tb_cmd
   logic                                                 rob_stray = 1'b0;
   logic                                                 ow_stray = 1'b0;
   int                                                   clear_pulses           [2];
+  bit                                                   ecc_increment = 0;
 
   // Hot-row cache side
   logic                                                 hot_job_valid;
@@ -385,16 +386,20 @@ module tb_cmd
     end
   end
 
-  // Scratchpad counters clear on their pulses
+  // Count the scratchpad's ECC events, a clear wins over an increment
   always @(posedge clk) begin
     if (rst_n) begin
       if (ecc_clear[0]) begin
         clear_pulses[0]++;
         ecc_corrected <= '0;
+      end else if (ecc_increment && ecc_corrected != '1) begin
+        ecc_corrected <= ecc_corrected + 1'b1;
       end
       if (ecc_clear[1]) begin
         clear_pulses[1]++;
         ecc_uncorrected <= '0;
+      end else if (ecc_increment && ecc_uncorrected != '1) begin
+        ecc_uncorrected <= ecc_uncorrected + 1'b1;
       end
     end
   end
@@ -1531,7 +1536,7 @@ module tb_cmd
       wr(hot_count_addr(c), $urandom, 4'($urandom));
       wait_cycles(3);
       if (CLEARABLE[c]) begin
-        check(u_hot.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
+        check(u_hot.last_clear_cycle[c] == last_wr_cycle, $sformatf(
               "counter %0d clear pulse in cycle %0d for a write taken in cycle %0d",
               c,
               u_hot.last_clear_cycle[c],
@@ -1559,13 +1564,14 @@ module tb_cmd
       if (!CLEARABLE[c]) continue;
       wr(hot_count_addr(c), 0);
       hot_count_check(c, "counter counting after its clear");
-      check(u_hot.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_hot.last_clear_cycle[c]),
-            $sformatf(
-            "counter %0d read %0d cycles after its clear holds %0d",
-            c,
-            last_ar_cycle - u_hot.last_clear_cycle[c],
-            u_hot.history[c][last_ar_cycle%64]
-            ));
+      check(
+          u_hot.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_hot.last_clear_cycle[c] - 1),
+          $sformatf(
+          "counter %0d read %0d cycles after its clearing write holds %0d",
+          c,
+          last_ar_cycle - u_hot.last_clear_cycle[c],
+          u_hot.history[c][last_ar_cycle%64]
+          ));
     end
     @(negedge clk);
     u_hot.counter[HOT_CNT_HITS] = 32'hFFFF_FFFE;
@@ -1647,7 +1653,7 @@ module tb_cmd
       foreach (pulses_before[i]) pulses_before[i] = u_grad.clear_pulses[i];
       wr(REG_GRAD_CONTRIB + 12'(4 * c), $urandom, 4'($urandom));
       wait_cycles(3);
-      check(u_grad.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
+      check(u_grad.last_clear_cycle[c] == last_wr_cycle, $sformatf(
             "gradient counter %0d clear pulse in cycle %0d for a write taken in cycle %0d",
             c,
             u_grad.last_clear_cycle[c],
@@ -1672,13 +1678,15 @@ module tb_cmd
     for (int c = 0; c < GRAD_COUNTERS; c++) begin
       wr(REG_GRAD_CONTRIB + 12'(4 * c), 0);
       grad_count_check(c, "counter counting after its clear");
-      check(u_grad.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_grad.last_clear_cycle[c]),
-            $sformatf(
-            "gradient counter %0d read %0d cycles after its clear holds %0d",
-            c,
-            last_ar_cycle - u_grad.last_clear_cycle[c],
-            u_grad.history[c][last_ar_cycle%64]
-            ));
+      check(
+          u_grad.history[c][last_ar_cycle%64] ==
+            32'(last_ar_cycle - u_grad.last_clear_cycle[c] - 1),
+          $sformatf(
+          "gradient counter %0d read %0d cycles after its clearing write holds %0d",
+          c,
+          last_ar_cycle - u_grad.last_clear_cycle[c],
+          u_grad.history[c][last_ar_cycle%64]
+          ));
     end
     u_grad.count_increment = 0;
     @(negedge clk);

@@ -63,20 +63,20 @@ module tb_cmd_grad
     job_ready <= rst_n && ($urandom_range(99) < grad_ready_pct);
   end
 
-  // Change the counters between clock edges, a clear wins over an increment.
-  // The history keeps the value that the register read of each cycle samples.
-  always @(negedge clk) begin
+  // Count at the clock edge, a clear wins over an increment. The history keeps
+  // the value that a register read accepted in each cycle samples.
+  always @(posedge clk) begin
     for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      history[c][tb_cycle%HISTORY] = counter[c];
       if (!rst_n) begin
-        counter[c] = '0;
+        counter[c] <= '0;
       end else if (count_clear[c]) begin
         clear_pulses[c]++;
         last_clear_cycle[c] = tb_cycle;
-        counter[c] = '0;
+        counter[c] <= '0;
       end else if (count_increment && counter[c] != '1) begin
-        counter[c] = counter[c] + 1'b1;
+        counter[c] <= counter[c] + 1'b1;
       end
-      history[c][tb_cycle%HISTORY] = counter[c];
     end
   end
 
