@@ -1737,6 +1737,124 @@ module tb_cmd
     rd_check(REG_HOT_INJECT, 32'h0000_0000, "HOT_INJECT after GRAD_INJECT writes");
   endtask
 
+  // Counters that a register write clears
+  typedef enum int {
+    COUNTER_ECC,
+    COUNTER_HOT,
+    COUNTER_GRAD
+  } counter_kind_e;
+
+  function automatic logic [11:0] counter_addr(counter_kind_e kind, int index);
+    case (kind)
+      COUNTER_ECC: return (index == 0) ? REG_ECC_CORRECTED : REG_ECC_UNCORRECTED;
+      COUNTER_HOT: return hot_count_addr(index);
+      default: return REG_GRAD_CONTRIB + 12'(4 * index);
+    endcase
+  endfunction
+
+  function automatic void counter_preset(counter_kind_e kind, int index, logic [31:0] value);
+    case (kind)
+      COUNTER_ECC: begin
+        if (index == 0) ecc_corrected = value;
+        else ecc_uncorrected = value;
+      end
+      COUNTER_HOT: u_hot.counter[index] = value;
+      default: u_grad.counter[index] = value;
+    endcase
+  endfunction
+
+  function automatic void counter_increment(counter_kind_e kind, bit on);
+    case (kind)
+      COUNTER_ECC: ecc_increment = on;
+      COUNTER_HOT: u_hot.count_increment = on;
+      default: u_grad.count_increment = on;
+    endcase
+  endfunction
+
+  // Clear a counter with a write accepted in cycle c and read it with a read accepted in
+  // cycle c + 1, while the counter increments in both cycles
+  task automatic clear_then_read(input counter_kind_e kind, input int index, input string name);
+    logic [11:0] addr = counter_addr(kind, index);
+    logic [31:0] data = '1;
+    u64_t write_cycle = 0;
+    bit r_done = 0;
+    bit b_done = 0;
+    axil_lock();
+
+    // Start from a count that is neither zero nor saturated
+    @(negedge clk);
+    counter_preset(kind, index, 32'($urandom_range(100_000, 2)));
+
+    // Present the clearing write with the first increment
+    @(negedge clk);
+    s_axil_awvalid = 1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1;
+    s_axil_wdata   = $urandom;
+    s_axil_wstrb   = 4'($urandom);
+    s_axil_bready  = 1;
+    s_axil_rready  = 1;
+    counter_increment(kind, 1);
+    @(posedge clk);
+    check(s_axil_awready && s_axil_wready && !s_axil_bvalid && !s_axil_rvalid, $sformatf(
+          "%s: idle slave not ready for the clearing write", name));
+    write_cycle = tb_cycle;
+
+    // Present the read in the next cycle, with the second increment
+    @(negedge clk);
+    s_axil_awvalid = 0;
+    s_axil_wvalid  = 0;
+    s_axil_arvalid = 1;
+    s_axil_araddr  = addr;
+    @(posedge clk);
+    check(s_axil_arready && (tb_cycle == write_cycle + 1), $sformatf(
+          "%s: read not accepted in the cycle after the write", name));
+    if (s_axil_bvalid) b_done = 1;
+
+    // Stop counting and collect the read data and the write response
+    @(negedge clk);
+    s_axil_arvalid = 0;
+    counter_increment(kind, 0);
+    for (int t = 0; t < 20 && !(r_done && b_done); t++) begin
+      @(posedge clk);
+      if (s_axil_rvalid && !r_done) begin
+        data   = s_axil_rdata;
+        r_done = 1;
+      end
+      if (s_axil_bvalid) b_done = 1;
+      @(negedge clk);
+    end
+    s_axil_rready = 0;
+    s_axil_bready = 0;
+    axil_busy = 0;
+    check(r_done && b_done, $sformatf("%s: clearing write or read did not complete", name));
+
+    // The read sees the clear, and only the increment after it counts
+    check(data == 0, $sformatf(
+          "%s: read in the cycle after its clearing write returned %0d, expected 0", name, data));
+    rd_check(addr, 1, $sformatf("%s: increments in the clearing cycle and the next", name));
+  endtask
+
+  task automatic test_clear_then_read();
+    $display("cmd: counters read in the cycle after their clearing write");
+    for (int i = 0; i < 2; i++) begin
+      clear_then_read(COUNTER_ECC, i, (i == 0) ? "ECC_CORRECTED" : "ECC_UNCORRECTED");
+    end
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      if (CLEARABLE[c]) clear_then_read(COUNTER_HOT, c, $sformatf("cache counter %0d", c));
+    end
+    for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      clear_then_read(COUNTER_GRAD, c, $sformatf("gradient counter %0d", c));
+    end
+
+    // Leave every counter at zero for the tests that follow
+    @(negedge clk);
+    ecc_corrected   = '0;
+    ecc_uncorrected = '0;
+    for (int c = 0; c < HOT_COUNTERS; c++) u_hot.counter[c] = '0;
+    for (int c = 0; c < GRAD_COUNTERS; c++) u_grad.counter[c] = '0;
+  endtask
+
   // Backward jobs between gather, pin and unpin jobs that drain slowly
   function automatic job_c backward_job(int t_max);
     job_c j = new_job(t_max);
@@ -2017,6 +2135,7 @@ module tb_cmd
     test_ecc_stray();
     test_hot_registers();
     test_grad_registers();
+    test_clear_then_read();
     test_barriers();
     test_backward();
     test_hot_stop();
