@@ -359,7 +359,7 @@ handed over against the descriptor, checks that no other job is in flight
 and that the previous job end is at least two cycles old, issues list reads
 of random tags through the unit with random stalls, takes their beats from
 the shared response bus, and returns a random job end after a random delay.
-Its counters change between clock edges and keep a history, so a register
+Its counters change at the clock edge and keep a history, so a register
 read is compared with the value of its own cycle. A stand-in for the
 gradient unit takes backward job tokens at random, checks each against the
 descriptor and checks that no other job is in flight, and keeps its
@@ -405,6 +405,13 @@ tokens carry the descriptor fields, and that a backward job never asks for
 cache lookups. The
 carry into ``CYCLE_HI`` is reached by writing the lower counter half from the
 testbench, because it would otherwise take 2^32 cycles.
+
+For the two ECC counters, every clearable cache counter and every
+``GRAD_*`` counter, the test accepts a clearing write in one cycle and a
+read of the same register in the next. The read must return zero, and of
+increments in those two cycles only the second may count. The checker of
+the register file requires each clear pulse in the cycle in which a write to
+its register is accepted and in no other.
 
 The test does not reset the unit in the middle of an AXI4-Lite transfer, and
 it does not check the exact cycle at which a ``CQ_POP`` write and a new job
