@@ -195,6 +195,7 @@ module tb_cmd
   logic                                                 rob_stray = 1'b0;
   logic                                                 ow_stray = 1'b0;
   int                                                   clear_pulses           [2];
+  bit                                                   ecc_increment = 0;
 
   // Hot-row cache side
   logic                                                 hot_job_valid;
@@ -385,16 +386,20 @@ module tb_cmd
     end
   end
 
-  // Scratchpad counters clear on their pulses
+  // Count the scratchpad's ECC events, a clear wins over an increment
   always @(posedge clk) begin
     if (rst_n) begin
       if (ecc_clear[0]) begin
         clear_pulses[0]++;
         ecc_corrected <= '0;
+      end else if (ecc_increment && ecc_corrected != '1) begin
+        ecc_corrected <= ecc_corrected + 1'b1;
       end
       if (ecc_clear[1]) begin
         clear_pulses[1]++;
         ecc_uncorrected <= '0;
+      end else if (ecc_increment && ecc_uncorrected != '1) begin
+        ecc_uncorrected <= ecc_uncorrected + 1'b1;
       end
     end
   end
@@ -1531,7 +1536,7 @@ module tb_cmd
       wr(hot_count_addr(c), $urandom, 4'($urandom));
       wait_cycles(3);
       if (CLEARABLE[c]) begin
-        check(u_hot.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
+        check(u_hot.last_clear_cycle[c] == last_wr_cycle, $sformatf(
               "counter %0d clear pulse in cycle %0d for a write taken in cycle %0d",
               c,
               u_hot.last_clear_cycle[c],
@@ -1559,13 +1564,14 @@ module tb_cmd
       if (!CLEARABLE[c]) continue;
       wr(hot_count_addr(c), 0);
       hot_count_check(c, "counter counting after its clear");
-      check(u_hot.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_hot.last_clear_cycle[c]),
-            $sformatf(
-            "counter %0d read %0d cycles after its clear holds %0d",
-            c,
-            last_ar_cycle - u_hot.last_clear_cycle[c],
-            u_hot.history[c][last_ar_cycle%64]
-            ));
+      check(
+          u_hot.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_hot.last_clear_cycle[c] - 1),
+          $sformatf(
+          "counter %0d read %0d cycles after its clearing write holds %0d",
+          c,
+          last_ar_cycle - u_hot.last_clear_cycle[c],
+          u_hot.history[c][last_ar_cycle%64]
+          ));
     end
     @(negedge clk);
     u_hot.counter[HOT_CNT_HITS] = 32'hFFFF_FFFE;
@@ -1647,7 +1653,7 @@ module tb_cmd
       foreach (pulses_before[i]) pulses_before[i] = u_grad.clear_pulses[i];
       wr(REG_GRAD_CONTRIB + 12'(4 * c), $urandom, 4'($urandom));
       wait_cycles(3);
-      check(u_grad.last_clear_cycle[c] == last_wr_cycle + 1, $sformatf(
+      check(u_grad.last_clear_cycle[c] == last_wr_cycle, $sformatf(
             "gradient counter %0d clear pulse in cycle %0d for a write taken in cycle %0d",
             c,
             u_grad.last_clear_cycle[c],
@@ -1672,13 +1678,15 @@ module tb_cmd
     for (int c = 0; c < GRAD_COUNTERS; c++) begin
       wr(REG_GRAD_CONTRIB + 12'(4 * c), 0);
       grad_count_check(c, "counter counting after its clear");
-      check(u_grad.history[c][last_ar_cycle%64] == 32'(last_ar_cycle - u_grad.last_clear_cycle[c]),
-            $sformatf(
-            "gradient counter %0d read %0d cycles after its clear holds %0d",
-            c,
-            last_ar_cycle - u_grad.last_clear_cycle[c],
-            u_grad.history[c][last_ar_cycle%64]
-            ));
+      check(
+          u_grad.history[c][last_ar_cycle%64] ==
+            32'(last_ar_cycle - u_grad.last_clear_cycle[c] - 1),
+          $sformatf(
+          "gradient counter %0d read %0d cycles after its clearing write holds %0d",
+          c,
+          last_ar_cycle - u_grad.last_clear_cycle[c],
+          u_grad.history[c][last_ar_cycle%64]
+          ));
     end
     u_grad.count_increment = 0;
     @(negedge clk);
@@ -1727,6 +1735,124 @@ module tb_cmd
 
     // The cache injection register is untouched by all of this
     rd_check(REG_HOT_INJECT, 32'h0000_0000, "HOT_INJECT after GRAD_INJECT writes");
+  endtask
+
+  // Counters that a register write clears
+  typedef enum int {
+    COUNTER_ECC,
+    COUNTER_HOT,
+    COUNTER_GRAD
+  } counter_kind_e;
+
+  function automatic logic [11:0] counter_addr(counter_kind_e kind, int index);
+    case (kind)
+      COUNTER_ECC: return (index == 0) ? REG_ECC_CORRECTED : REG_ECC_UNCORRECTED;
+      COUNTER_HOT: return hot_count_addr(index);
+      default: return REG_GRAD_CONTRIB + 12'(4 * index);
+    endcase
+  endfunction
+
+  function automatic void counter_preset(counter_kind_e kind, int index, logic [31:0] value);
+    case (kind)
+      COUNTER_ECC: begin
+        if (index == 0) ecc_corrected = value;
+        else ecc_uncorrected = value;
+      end
+      COUNTER_HOT: u_hot.counter[index] = value;
+      default: u_grad.counter[index] = value;
+    endcase
+  endfunction
+
+  function automatic void counter_increment(counter_kind_e kind, bit on);
+    case (kind)
+      COUNTER_ECC: ecc_increment = on;
+      COUNTER_HOT: u_hot.count_increment = on;
+      default: u_grad.count_increment = on;
+    endcase
+  endfunction
+
+  // Clear a counter with a write accepted in cycle c and read it with a read accepted in
+  // cycle c + 1, while the counter increments in both cycles
+  task automatic clear_then_read(input counter_kind_e kind, input int index, input string name);
+    logic [11:0] addr = counter_addr(kind, index);
+    logic [31:0] data = '1;
+    u64_t write_cycle = 0;
+    bit r_done = 0;
+    bit b_done = 0;
+    axil_lock();
+
+    // Start from a count that is neither zero nor saturated
+    @(negedge clk);
+    counter_preset(kind, index, 32'($urandom_range(100_000, 2)));
+
+    // Present the clearing write with the first increment
+    @(negedge clk);
+    s_axil_awvalid = 1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1;
+    s_axil_wdata   = $urandom;
+    s_axil_wstrb   = 4'($urandom);
+    s_axil_bready  = 1;
+    s_axil_rready  = 1;
+    counter_increment(kind, 1);
+    @(posedge clk);
+    check(s_axil_awready && s_axil_wready && !s_axil_bvalid && !s_axil_rvalid, $sformatf(
+          "%s: idle slave not ready for the clearing write", name));
+    write_cycle = tb_cycle;
+
+    // Present the read in the next cycle, with the second increment
+    @(negedge clk);
+    s_axil_awvalid = 0;
+    s_axil_wvalid  = 0;
+    s_axil_arvalid = 1;
+    s_axil_araddr  = addr;
+    @(posedge clk);
+    check(s_axil_arready && (tb_cycle == write_cycle + 1), $sformatf(
+          "%s: read not accepted in the cycle after the write", name));
+    if (s_axil_bvalid) b_done = 1;
+
+    // Stop counting and collect the read data and the write response
+    @(negedge clk);
+    s_axil_arvalid = 0;
+    counter_increment(kind, 0);
+    for (int t = 0; t < 20 && !(r_done && b_done); t++) begin
+      @(posedge clk);
+      if (s_axil_rvalid && !r_done) begin
+        data   = s_axil_rdata;
+        r_done = 1;
+      end
+      if (s_axil_bvalid) b_done = 1;
+      @(negedge clk);
+    end
+    s_axil_rready = 0;
+    s_axil_bready = 0;
+    axil_busy = 0;
+    check(r_done && b_done, $sformatf("%s: clearing write or read did not complete", name));
+
+    // The read sees the clear, and only the increment after it counts
+    check(data == 0, $sformatf(
+          "%s: read in the cycle after its clearing write returned %0d, expected 0", name, data));
+    rd_check(addr, 1, $sformatf("%s: increments in the clearing cycle and the next", name));
+  endtask
+
+  task automatic test_clear_then_read();
+    $display("cmd: counters read in the cycle after their clearing write");
+    for (int i = 0; i < 2; i++) begin
+      clear_then_read(COUNTER_ECC, i, (i == 0) ? "ECC_CORRECTED" : "ECC_UNCORRECTED");
+    end
+    for (int c = 0; c < HOT_COUNTERS; c++) begin
+      if (CLEARABLE[c]) clear_then_read(COUNTER_HOT, c, $sformatf("cache counter %0d", c));
+    end
+    for (int c = 0; c < GRAD_COUNTERS; c++) begin
+      clear_then_read(COUNTER_GRAD, c, $sformatf("gradient counter %0d", c));
+    end
+
+    // Leave every counter at zero for the tests that follow
+    @(negedge clk);
+    ecc_corrected   = '0;
+    ecc_uncorrected = '0;
+    for (int c = 0; c < HOT_COUNTERS; c++) u_hot.counter[c] = '0;
+    for (int c = 0; c < GRAD_COUNTERS; c++) u_grad.counter[c] = '0;
   endtask
 
   // Backward jobs between gather, pin and unpin jobs that drain slowly
@@ -2009,6 +2135,7 @@ module tb_cmd
     test_ecc_stray();
     test_hot_registers();
     test_grad_registers();
+    test_clear_then_read();
     test_barriers();
     test_backward();
     test_hot_stop();
