@@ -33,7 +33,7 @@ DEFAULT_TIMING = {
 
 # Scenario checks the top-level testbench knows by name
 CHECKS = ("registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero", "proto_err",
-          "table_prefetch", "stray_reset", "stamps")
+          "table_prefetch", "stray_reset", "stamps", "stray_b")
 MEASURES = ("gather", "overlap")
 
 

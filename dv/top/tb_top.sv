@@ -1707,6 +1707,37 @@ module tb_top
     $display("top: %0d stray R beats and 2 stray B responses dropped by cycle %0d", beats, tb_cycle);
   endtask
 
+  // A B response with ID 5 and no write waiting, with the port checkers in their default mode.
+  // Such a response is not legal AXI, so every assertion is switched off for the one edge that
+  // takes it and switched on again before the next.
+  task automatic check_stray_b();
+    waiting_for = "the stray B response";
+    $display("top: stray B response with ID 0x05 and no write waiting");
+
+    // Ask for it between edges, so the memory model offers it at the next edge
+    @(posedge clk);
+    #(CLOCK_PERIOD * 0.2);
+    stray_b_id  = 5;
+    stray_b_now = 1'b1;
+
+    // Wait for BVALID from the memory model
+    do begin
+      @(posedge clk);
+      #(CLOCK_PERIOD * 0.2);
+    end while (!m_axi_wr_bvalid && !abort_run);
+    if (abort_run) return;
+
+    // Pass the edge that takes it with the assertions off
+    $assertoff;
+    @(posedge clk);
+    #(CLOCK_PERIOD * 0.2);
+    $asserton;
+    $display("top: stray B response taken by cycle %0d, assertions off for that edge", tb_cycle);
+    if (stray_b_now || m_axi_wr_bvalid) report_error("stray B response not taken in one cycle");
+    stray_b_id = -1;
+    expect_proto_err("B response with ID 0x05");
+  endtask
+
   // The next job's descriptor and table array are read before the last row request of a job
   task automatic check_table_prefetch();
     for (int k = 0; k + 1 < int'(num_jobs); k++) begin
@@ -1754,6 +1785,7 @@ module tb_top
     collected = 0;
     submitted = 0;
     if (case_checks.exists("stray_reset")) check_stray_reset();
+    if (case_checks.exists("stray_b")) check_stray_b();
     reg_expect(REG_ID, ID_VALUE, '1, "ID");
     reg_expect(REG_BUILD0, {8'(F_MAX), 8'(ARRAY_N), 8'(IDS_PER_PORT), 8'(NUM_RD_PORTS)}, '1,
                "BUILD0");
@@ -2009,7 +2041,7 @@ module tb_top
       $display("top: the engine is built without the backward unit, so BUILD3 and the GRAD_* counters are not judged");
     foreach (case_checks[name]) begin
       if (!(name inside {"registers", "doorbell_err", "stop_idle", "cycle", "cq_full", "ecc_zero",
-                         "proto_err", "table_prefetch", "stray_reset"}))
+                         "proto_err", "table_prefetch", "stray_reset", "stray_b"}))
         report_error($sformatf("unknown check %s in the case", name));
     end
     if ((stray_r_wanted + stray_b_wanted != 0 || case_checks.exists(

@@ -138,7 +138,8 @@ TOP_DIRECTED_JOBS  ?= 4
 TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_decerr bf16_d80_unaligned \
                       first_error_order empty_bag_mean slverr_last_row reset_mid_traffic \
                       desc_err_behind_held_b back_to_back_tables cq_full quantized ecc_clean registers \
-                      ecc_inject stray_after_reset cycle_stamps stop_idle_reset cq_full_reset
+                      ecc_inject stray_after_reset cycle_stamps stop_idle_reset cq_full_reset \
+                      stray_b_then_gather
 TOP_DIRECTED_FP8   := fp8_specials fp8_nan_review fp8_4k_rows fp8_code7 fp8_all_formats
 TOP_DIRECTED_HOT   := hot_pin_mixed hot_odd_beats hot_neighbour_ue hot_dup hot_ring hot_4k_fail hot_inject \
                       hot_stale hot_full hot_reset hot_reset_gather hot_stop hot_ue_wide
@@ -154,7 +155,8 @@ TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8) hot_ue_wide
 TOP_DIRECTED_ci_default   := $(TOP_DIRECTED_default)
 TOP_DIRECTED_ci_small     := f_not_multiple_n8 latency_every_f_n8 back_to_back_tables first_error_order \
                              reset_mid_traffic registers ecc_inject cq_full_reset fp8_4k_rows fp8_code7 \
-                             hot_dup hot_full hot_reset_gather hot_stale hot_ue_wide hot_4k_fail
+                             hot_dup hot_full hot_reset_gather hot_stale hot_ue_wide hot_4k_fail \
+                             stray_b_then_gather
 TOP_DIRECTED_ci_mid       := $(TOP_DIRECTED_mid)
 TOP_DIRECTED_full_default := $(TOP_DIRECTED_default)
 TOP_DIRECTED_full_small   := $(TOP_DIRECTED_small)
