@@ -125,19 +125,31 @@ module fsh_axi_rd_chk
 
   // Cover points
 
-  // Count bursts without their last beat. The count clears on a clock edge
-  // in reset, so the first edge of a reset still sees the bursts left open.
+  // Count bursts without their last beat, on each port and ID. The counts clear on a clock
+  // edge in reset, so the first edge of a reset still sees the bursts left open.
+  localparam int ID_COUNT = 2 ** AXI_ID_W;
+
+  int unsigned open_by_id[NUM_RD_PORTS][ID_COUNT];
   int open_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      foreach (open_by_id[p, id]) open_by_id[p][id] = 0;
       open_q <= 0;
     end else begin
       int open;
       open = open_q;
       for (int p = 0; p < NUM_RD_PORTS; p++) begin
-        if (arvalid[p] && arready[p]) open++;
-        if (rvalid[p] && rready[p] && rlast[p]) open--;
+        if (arvalid[p] && arready[p]) begin
+          open_by_id[p][arid[p]]++;
+          open++;
+        end
+
+        // Count a last beat only on an ID with a burst open, because the engine drops any other
+        if (rvalid[p] && rready[p] && rlast[p] && open_by_id[p][rid[p]] != 0) begin
+          open_by_id[p][rid[p]]--;
+          open--;
+        end
       end
       open_q <= open;
     end

@@ -42,8 +42,7 @@ module fsh_axi_wr_chk
       .out_of_reset(out_of_reset)
   );
 
-  // Tests that inject stray responses say so, and the checker then counts only responses
-  // with ID 0 and only while a write waits
+  // Tests that inject stray responses say so, which only switches off a_b_expected
   bit allow_stray;
 
   initial allow_stray = $test$plusargs("inject_stray");
@@ -103,7 +102,8 @@ module fsh_axi_wr_chk
         w_beat <= wlast ? 0 : w_beat + 1;
       end
 
-      if (bvalid && bready && !(allow_stray && (bid != '0 || next_waiting == 0))) next_waiting--;
+      // Count a response only on ID 0 with a write waiting, because the engine drops any other
+      if (bvalid && bready && bid == '0 && next_waiting != 0) next_waiting--;
       waiting <= next_waiting;
     end
   end
@@ -185,8 +185,8 @@ module fsh_axi_wr_chk
   else $error("fsh_axi_wr_chk: %0d writes waiting for B", waiting);
 
   a_b_expected :
-  assert property (!allow_stray && bvalid |-> waiting != 0)
-  else $error("fsh_axi_wr_chk: B response with no write waiting");
+  assert property (!allow_stray && bvalid |-> bid == '0 && waiting != 0)
+  else $error("fsh_axi_wr_chk: B response with ID %0d and %0d writes waiting", bid, waiting);
 
   // Cover points
 
