@@ -819,6 +819,41 @@ therefore checks the issuer against the reorder buffer, not the row size
 itself. The row size is checked by ``test-idx``, which compares the beat
 count of every row request with its model, and by ``fp8_4k_rows``.
 
+Port checkers and stray responses
+---------------------------------
+
+``fsh_axi_rd_chk`` and ``fsh_axi_wr_chk`` are bound into ``fsh_top`` in
+every ``tb_top`` build. Their counts of open read bursts and of writes
+waiting for B follow the drop rule of the specification (Feshie-EMB
+interface, section Read IDs), so an R beat or B response whose ID has no
+transaction outstanding is not counted. The write port uses ID 0 only, and a
+B response on any other ID is never counted. This holds in every run, with
+or without ``+inject_stray``, which the generator passes to every case that
+injects stray responses. The plusarg switches off only ``a_b_expected``,
+which flags a B response on an ID other than 0 or with no write waiting.
+
+A stray response is not legal AXI, so ``a_b_expected`` fires on it in a run
+without the plusarg. If you inject one in such a run, switch the assertions
+off for the edge that takes it, as ``stray_b_then_gather`` does with
+``$assertoff`` and ``$asserton``.
+
+=======================  ======================================================
+Case                     Contents
+=======================  ======================================================
+``stray_after_reset``    a stray R beat on every read ID from the first cycle
+                         out of reset and two stray B responses, each
+                         followed by a check that ``STATUS.PROTO_ERR`` is
+                         set, then normal jobs, with ``+inject_stray``
+``stray_b_then_gather``  a B response with ID 5 and no write waiting after
+                         reset, without ``+inject_stray`` and with every
+                         assertion off for that one edge, then
+                         ``STATUS.PROTO_ERR`` expected set and cleared, and
+                         one gather job checked against the model
+=======================  ======================================================
+
+``stray_b_then_gather`` runs on the default and small builds in the ci
+share.
+
 RAM wrappers on the macro models
 --------------------------------
 
