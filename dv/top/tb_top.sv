@@ -633,6 +633,7 @@ module tb_top
   int attempt;
   int resets_in_traffic;
   bit reset_window;
+  bit sweep_reseed;
 
   // Finish with one verdict line
   task automatic finish_test();
@@ -874,6 +875,9 @@ module tb_top
                    wr_outstanding
                    ));
     rst_n = 1'b0;
+
+    // Seed the random stream again, so that every run of a clear sweep draws the same numbers
+    if (sweep_reseed) void'($urandom(case_seed));
     abort_run = 1'b0;
     stray_enable = 1'b0;
     clear_run();
@@ -1923,6 +1927,394 @@ module tb_top
     end
   endtask
 
+  // Clear sweep. Every run starts from reset with the random stream seeded again, rings every
+  // job at once and then drives the AXI4-Lite port itself without drawing a random number, so
+  // the runs match cycle for cycle apart from their own register accesses
+  localparam longint SWEEP_POLL = 32;
+  localparam longint SWEEP_GUARD = 8;
+  localparam longint SWEEP_IDLE_GAP = 16;
+  localparam longint SWEEP_LIMIT = 50000;
+
+  typedef enum int {
+    SWEEP_READ_POLL,
+    SWEEP_READ_TRACE,
+    SWEEP_READ_LATER
+  } sweep_read_e;
+
+  typedef struct {
+    bit              ok;
+    longint          clear_cycle;
+    longint          done_cycle;
+    longint unsigned port_hash;
+    bit [31:0]       later;
+    bit [31:0]       final_count;
+    bit [31:0]       trace[longint];
+  } sweep_run_t;
+
+  longint unsigned port_hash;
+  longint sweep_done_cycle;
+  longint unsigned sweep_port_hash;
+
+  function automatic longint unsigned hash_step(longint unsigned hash, longint unsigned value);
+    return (hash ^ value) * 64'h0000_0100_0000_01B3;
+  endfunction
+
+  // Fold every memory-port handshake and its cycle into one hash per run
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_hash <= '0;
+    end else begin
+      longint unsigned hash;
+      hash = port_hash;
+      for (int p = 0; p < NUM_RD_PORTS; p++) begin
+        if (m_axi_rd_arvalid[p] && m_axi_rd_arready[p])
+          hash = hash_step(
+            hash, {8'(p), 8'(m_axi_rd_arid[p]), 48'(m_axi_rd_araddr[p])} ^ 64'(tb_cycle)
+          );
+        if (m_axi_rd_rvalid[p] && m_axi_rd_rready[p])
+          hash = hash_step(hash, {8'(p), 8'(m_axi_rd_rid[p]), 48'(tb_cycle)});
+      end
+      if (m_axi_wr_awvalid && m_axi_wr_awready)
+        hash = hash_step(hash, {8'(m_axi_wr_awlen), 56'(m_axi_wr_awaddr)} ^ 64'(tb_cycle));
+      if (m_axi_wr_wvalid && m_axi_wr_wready) hash = hash_step(hash, {16'h5757, 48'(tb_cycle)});
+      if (m_axi_wr_bvalid && m_axi_wr_bready) hash = hash_step(hash, {16'h4242, 48'(tb_cycle)});
+      port_hash <= hash;
+    end
+  end
+
+  // Reset, ring every job, then own the port. With clear_cycle below zero the counter is traced,
+  // read in cycles of the given parity. Otherwise a write of zero to it is accepted in
+  // clear_cycle and a read in the next cycle. Completions are polled from sweep_done_cycle on,
+  // so that no poll leaves a gap in a trace, then checked, and the counter is read once more at
+  // the end
+  task automatic sweep_run(input clear_counter_t counter, input longint clear_cycle,
+                           input int parity, output sweep_run_t run);
+    bit ar_on;
+    bit aw_on;
+    bit w_on;
+    bit done;
+    bit poll_due;
+    bit failed;
+    sweep_read_e ar_kind;
+    sweep_read_e read_kinds[$];
+    longint read_cycles[$];
+    longint write_cycle;
+    int responses;
+    longint start;
+    longint now;
+
+    run.ok = 1'b0;
+    run.clear_cycle = clear_cycle;
+    run.done_cycle = -1;
+    run.trace.delete();
+
+    // Reset and program the ring
+    sweep_reseed = 1'b1;
+    apply_reset(8);
+    sweep_reseed = 1'b0;
+    collected = 0;
+    submitted = 0;
+    previous_start = 0;
+    previous_end = 0;
+    previous_written_end = 0;
+    waiting_for = $sformatf("the setup of the %s clear sweep", counter.name);
+    reg_write(REG_RING_BASE_HI, 32'(ring_base[47:32]));
+    reg_write(REG_RING_SIZE, ring_size);
+
+    // Arm every flip before the one doorbell
+    foreach (hot_injects[k]) reg_write(REG_HOT_INJECT, hot_injects[k].inject);
+    foreach (grad_injects[k]) reg_write(REG_GRAD_INJECT, grad_injects[k].inject);
+    foreach (ecc_cases[k]) reg_write(REG_ECC_INJECT, ecc_cases[k].inject);
+    reg_write(REG_CTRL, CTRL_ENABLE | (irq_mode ? CTRL_IRQ_EN : 0));
+    submit_jobs(int'(num_jobs));
+    while (reg_completed != reg_issued) @(posedge clk);
+
+    // Take over the port
+    waiting_for = $sformatf("the %s clear sweep", counter.name);
+    start = tb_cycle;
+    if (clear_cycle >= 0 && clear_cycle <= start + 1) begin
+      report_error($sformatf(
+                   "%s clear in cycle %0d comes before the setup ends in cycle %0d",
+                   counter.name,
+                   clear_cycle,
+                   start
+                   ));
+      return;
+    end
+    s_axil_rready <= 1'b1;
+    s_axil_bready <= 1'b1;
+    ar_on = 1'b0;
+    aw_on = 1'b0;
+    w_on = 1'b0;
+    done = 1'b0;
+    poll_due = 1'b0;
+    failed = 1'b0;
+    write_cycle = -1;
+    responses = 0;
+    forever begin
+      longint next;
+      @(posedge clk);
+      now = tb_cycle;
+
+      // Handshakes of the cycle that ends at this edge
+      if (ar_on && s_axil_arready) begin
+        read_kinds.push_back(ar_kind);
+        read_cycles.push_back(now);
+        ar_on = 1'b0;
+      end
+      if (s_axil_rvalid) begin
+        sweep_read_e kind;
+        longint cycle;
+        kind  = read_kinds.pop_front();
+        cycle = read_cycles.pop_front();
+        case (kind)
+          SWEEP_READ_POLL: begin
+            if (s_axil_rdata == num_jobs && !done) begin
+              done = 1'b1;
+              run.done_cycle = cycle;
+            end
+          end
+          SWEEP_READ_TRACE: run.trace[cycle] = s_axil_rdata;
+          default: run.later = s_axil_rdata;
+        endcase
+      end
+      if (aw_on && s_axil_awready) aw_on = 1'b0;
+      if (w_on && s_axil_wready) w_on = 1'b0;
+      if (clear_cycle >= 0 && now == clear_cycle && !aw_on && !w_on) write_cycle = now;
+      if (s_axil_bvalid) responses++;
+
+      // The planned accesses are accepted in their own cycles or the run is void
+      if (clear_cycle >= 0 && now == clear_cycle && write_cycle != now) begin
+        report_error($sformatf("%s clearing write not accepted in cycle %0d", counter.name, now));
+        failed = 1'b1;
+      end
+      if (clear_cycle >= 0 && now == clear_cycle + 1 &&
+          (read_cycles.size() == 0 || read_cycles[$] != now)) begin
+        report_error($sformatf(
+                     "%s read after the clear not accepted in cycle %0d", counter.name, now));
+        failed = 1'b1;
+      end
+      if (now > start + SWEEP_LIMIT) begin
+        report_error($sformatf(
+                     "%s clear sweep run still busy after %0d cycles", counter.name, SWEEP_LIMIT));
+        failed = 1'b1;
+      end
+      if (failed) break;
+      if (done && !ar_on && !aw_on && !w_on && read_kinds.size() == 0 &&
+          (clear_cycle < 0 || (now > clear_cycle + 1 && responses == 1)))
+        break;
+
+      // Present the accesses of the next cycle, with a poll due from every multiple of SWEEP_POLL
+      next = now + 1;
+      if (next % SWEEP_POLL == 0 && next >= sweep_done_cycle) poll_due = 1'b1;
+      if (clear_cycle >= 0 && next == clear_cycle) begin
+        if (aw_on || w_on) begin
+          report_error(
+              $sformatf(
+              "AXI4-Lite write still waiting in cycle %0d before the %s clear", now, counter.name));
+          break;
+        end
+        aw_on = 1'b1;
+        w_on  = 1'b1;
+        s_axil_awaddr <= counter.addr;
+        s_axil_wdata  <= '0;
+        s_axil_wstrb  <= 4'hF;
+      end else if (clear_cycle >= 0 && next == clear_cycle + 1) begin
+        if (ar_on) begin
+          report_error(
+              $sformatf(
+              "AXI4-Lite read still waiting in cycle %0d after the %s clear", now, counter.name));
+          break;
+        end
+        ar_on   = 1'b1;
+        ar_kind = SWEEP_READ_LATER;
+        s_axil_araddr <= counter.addr;
+      end else if (!ar_on && !done && (clear_cycle >= 0 || next % 2 == parity)) begin
+        if (poll_due &&
+            (clear_cycle < 0 || next + SWEEP_GUARD < clear_cycle || next > clear_cycle + 1)) begin
+          poll_due = 1'b0;
+          ar_on = 1'b1;
+          ar_kind = SWEEP_READ_POLL;
+          s_axil_araddr <= REG_CQ_COUNT;
+        end else if (clear_cycle < 0) begin
+          ar_on   = 1'b1;
+          ar_kind = SWEEP_READ_TRACE;
+          s_axil_araddr <= counter.addr;
+        end
+      end
+      s_axil_arvalid <= ar_on;
+      s_axil_awvalid <= aw_on;
+      s_axil_wvalid  <= w_on;
+    end
+
+    // Hand the port back
+    s_axil_arvalid <= 1'b0;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    @(posedge clk);
+    s_axil_rready <= 1'b0;
+    s_axil_bready <= 1'b0;
+    @(posedge clk);
+    if (failed) return;
+    run.port_hash = port_hash;
+
+    // Check and pop every completion, then read the count left
+    waiting_for   = $sformatf("the completions of the %s clear sweep", counter.name);
+    for (int k = 0; k < int'(num_jobs); k++) begin
+      collect_completion(k);
+      collected++;
+    end
+    reg_read(counter.addr, run.final_count);
+    run.ok = 1'b1;
+  endtask
+
+  // Trace the counter in two runs, one for each parity of cycle, and find its first increment.
+  // Then clear it in every cycle from just before that increment to just after it, and once with
+  // the engine idle. A read in the cycle after the clear returns zero, and the count at the end
+  // is the total less the traced value in the cycle after the clear
+  task automatic sweep_counter(input clear_counter_t counter);
+    sweep_run_t traced[2];
+    sweep_run_t runs[$];
+    bit [31:0] trace[longint];
+    longint cycles[$];
+    longint low;
+    longint high;
+    longint total;
+    longint zero_cycle;
+    longint done_cycle;
+    bit raced;
+    int checked;
+
+    // Trace the counter in every cycle
+    $display("top: clear sweep of %s: tracing it in every cycle", counter.name);
+    for (int parity = 0; parity < 2; parity++) begin
+      sweep_run(counter, -1, parity, traced[parity]);
+      if (!traced[parity].ok) return;
+      foreach (traced[parity].trace[cycle]) trace[cycle] = traced[parity].trace[cycle];
+    end
+    foreach (traced[parity]) begin
+      if (traced[parity].port_hash != sweep_port_hash) begin
+        report_error($sformatf(
+                     "a %s trace differs from the first run on the memory ports, so the sweep cannot be judged",
+                     counter.name
+                     ));
+        return;
+      end
+    end
+    done_cycle = sweep_done_cycle;
+    total = counter.total >= 0 ? counter.total : longint'(traced[0].final_count);
+    foreach (traced[parity])
+      if (traced[parity].final_count != total)
+        report_miss($sformatf(
+                    "%s at the end of a traced run: got %0d expected %0d",
+                    counter.name,
+                    traced[parity].final_count,
+                    total
+                    ));
+
+    // Find the first increment between two reads
+    zero_cycle = -1;
+    low = -1;
+    high = -1;
+    foreach (trace[cycle]) begin
+      if (trace[cycle] == 0) begin
+        zero_cycle = cycle;
+      end else begin
+        high = cycle - 1;
+        break;
+      end
+    end
+    low = zero_cycle;
+    if (low < 0 || high < 0) begin
+      report_error($sformatf(
+                   "%s %s, so no clear can race its first increment",
+                   counter.name,
+                   high < 0 ? "never left zero" : "was not zero at the first read"
+                   ));
+      return;
+    end
+    $display("top: %s: %0d reads, first increment in cycles %0d to %0d, jobs done by cycle %0d",
+             counter.name, trace.size(), low, high, done_cycle);
+
+    // Clear in every cycle from just before the increment to just after it, then with the
+    // engine idle
+    for (longint cycle = low - 1; cycle <= high + 1; cycle++) cycles.push_back(cycle);
+    cycles.push_back(done_cycle + SWEEP_IDLE_GAP);
+    foreach (cycles[k]) begin
+      sweep_run_t run;
+      sweep_run(counter, cycles[k], 0, run);
+      if (!run.ok) return;
+      $display("top: %s cleared in cycle %0d: %0d in the next cycle, %0d at the end", counter.name,
+               cycles[k], run.later, run.final_count);
+      if (run.port_hash != sweep_port_hash) begin
+        report_error($sformatf(
+                     "%s run clearing in cycle %0d differs from the traced runs on the memory ports, so the sweep cannot be judged",
+                     counter.name,
+                     cycles[k]
+                     ));
+        return;
+      end
+      runs.push_back(run);
+    end
+
+    // Only an increment in the clearing write's own cycle may be lost
+    raced   = 1'b0;
+    checked = 0;
+    foreach (runs[k]) begin
+      longint cycle;
+      longint expected;
+      cycle = runs[k].clear_cycle;
+      if (runs[k].later != 0)
+        report_miss($sformatf(
+                    "%s cleared in cycle %0d reads %0d in cycle %0d, expected 0",
+                    counter.name,
+                    cycle,
+                    runs[k].later,
+                    cycle + 1
+                    ));
+      if (cycle > done_cycle) begin
+        expected = 0;
+      end else if (trace.exists(cycle + 1)) begin
+        expected = total - longint'(trace[cycle+1]);
+        if (trace.exists(cycle + 2) && trace[cycle+2] > trace[cycle+1]) raced = 1'b1;
+      end else begin
+        continue;
+      end
+      checked++;
+      if (runs[k].final_count != expected)
+        report_miss($sformatf(
+                    "%s cleared in cycle %0d ends at %0d, expected %0d (total %0d less %0d traced in cycle %0d)",
+                    counter.name,
+                    cycle,
+                    runs[k].final_count,
+                    expected,
+                    total,
+                    total - expected,
+                    cycle + 1
+                    ));
+    end
+    $display("top: %s: %0d clears judged, %s", counter.name, checked,
+             raced ? "one raced an increment in the next cycle" : "none raced an increment");
+    if (!raced)
+      report_error($sformatf("no increment of %s came in the cycle after a clear", counter.name));
+  endtask
+
+  // Find the cycle by which every job is complete in a first run, which polls from the start
+  task automatic run_clear_sweep();
+    sweep_run_t first;
+    sweep_done_cycle = -1;
+    $display("top: clear sweep: first run, polling for the completions");
+    sweep_run(clear_counters[0], -1, 0, first);
+    if (!first.ok) return;
+    sweep_done_cycle = first.done_cycle;
+    sweep_port_hash  = first.port_hash;
+    $display("top: clear sweep: every job complete by cycle %0d", sweep_done_cycle);
+    foreach (clear_counters[k]) begin
+      sweep_counter(clear_counters[k]);
+      if (abort_run) return;
+    end
+  endtask
+
   // Write responses of a held job wait for the next job's descriptor read and then some more
   task automatic hold_write_responses();
     longint deadline;
@@ -2104,6 +2496,7 @@ module tb_top
       report_error({"the reset in mid-traffic cut off neither the STOP and IDLE check ",
                     "nor the full completion queue check"});
     if (case_checks.exists("table_prefetch")) check_table_prefetch();
+    if (clear_counters.size() != 0) run_clear_sweep();
     u_perf_mon.report();
 
     waiting_for   = "the scoreboard";

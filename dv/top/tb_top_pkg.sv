@@ -162,6 +162,16 @@ package tb_top_pkg;
   } grad_job_t;
 
   grad_job_t grad_job_info[int];
+
+  // Counters of a clear sweep, with the model's total over the case or -1 where it depends on
+  // timing
+  typedef struct {
+    bit [11:0] addr;
+    int        total;
+    string     name;
+  } clear_counter_t;
+
+  clear_counter_t clear_counters[$];
   string reset_at_kind;
   int unsigned reset_at_count;
 
@@ -395,6 +405,11 @@ package tb_top_pkg;
                            info.word_closes, info.close_hits) - 6;
           info.dy_bf16 = dy_bf16 != 0;
           grad_job_info[number] = info;
+        end
+        "clear_counter": begin
+          clear_counter_t counter;
+          fields = $fscanf(fd, "%h %d %s", counter.addr, counter.total, counter.name) - 3;
+          clear_counters.push_back(counter);
         end
         "reset_at": begin
           fields = $fscanf(fd, "%s %d", reset_at_kind, reset_at_count) - 2;
