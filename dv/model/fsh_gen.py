@@ -42,6 +42,15 @@ HOT_REGISTERS = ("lookups", "hits", "entries", "fill", "corrected", "uncorrected
 GRAD_REGISTERS = ("contrib", "merged", "rows", "groups", "corrected", "uncorrected", "hot_updated")
 OUTCOME_NAMES = {0: "ok", None: "duplicate"}
 
+# Counters that a write clears, by register offset. The stall and hold cycles depend on timing,
+# so the model gives no total for them
+CLEAR_COUNTERS = {
+    "ECC_CORRECTED": 0x074, "ECC_UNCORRECTED": 0x078, "HOT_LOOKUPS": 0x090, "HOT_HITS": 0x094,
+    "HOT_ECC_CORRECTED": 0x0A0, "HOT_ECC_UNCORR": 0x0A4, "HOT_TAG_PARITY": 0x0A8, "GRAD_CONTRIB": 0x0B0,
+    "GRAD_MERGED": 0x0B4, "GRAD_ROWS": 0x0B8, "GRAD_GROUPS": 0x0BC, "GRAD_ECC_CORR": 0x0C0,
+    "GRAD_ECC_UNCORR": 0x0C4, "GRAD_STALLS": 0x0C8, "GRAD_HOLDS": 0x0CC, "HOT_UPDATED": 0x0D4,
+}
+
 
 class CaseError(Exception):
     pass
@@ -1941,6 +1950,7 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
         if "stray" in case:
             stray = case["stray"]
             f.write(f"stray {parse_int(stray.get('r', 0))} {parse_int(stray.get('b', 0))}\n")
+        f.writelines(clear_counter_lines(builder, results))
         if "measure" in case:
             if case["measure"]["kind"] not in MEASURES:
                 raise CaseError(f"unknown measurement {case['measure']['kind']}")
@@ -1975,6 +1985,50 @@ def write_outputs(out_dir, builder, results, timing, doorbells):
                          f"hits {len(result.hot_hits)} bursts {len(result.row_bursts)}")
             f.write(f"job {k} tag 0x{c.tag:08x} {shape} errors 0x{c.errors:02x} first {c.code} "
                     f"poisoned {c.poisoned}\n")
+
+
+def clear_counter_lines(builder, results):
+    """One line per counter of a clear sweep, with the model's total over the case or -1 where
+    the total depends on timing. Every run of the sweep arms the case's flips before one doorbell
+    for all jobs, which gives the model's result only when each flip goes to the first job that
+    can apply it."""
+    case = builder.case
+    names = case.get("clear_counters", [])
+    if not names:
+        return []
+    unknown = [name for name in names if name not in CLEAR_COUNTERS]
+    if unknown:
+        raise CaseError(f"no counter that a write clears is named {', '.join(unknown)}")
+    if builder.patches or case.get("reset_mid") or "reset" in case or "reset_at" in case or "stray" in case:
+        raise CaseError("a clear sweep takes no patches, resets in mid-traffic or stray responses")
+    if builder.ring_size <= len(results):
+        raise CaseError("a clear sweep rings every job at once, so the ring needs a free slot beyond them")
+    if len(results) > 16:
+        raise CaseError("a clear sweep collects its completions only at the end, so it takes at most 16 jobs")
+    kinds = [result.kind for result in results]
+    firsts = {"ecc": fm.KIND_GATHER, "hot": fm.KIND_PIN, "grad": fm.KIND_BACKWARD}
+    for name, numbers in (("ecc", builder.flips), ("hot", builder.hot_injects), ("grad", builder.grad_injects)):
+        for number in numbers:
+            if kinds.index(firsts[name]) != number:
+                raise CaseError(f"the {name} flip of job {number} is not on the first job that can apply it")
+    hot = dict(zip(HOT_REGISTERS, builder.engine.hot.registers()))
+    grad = dict(zip(GRAD_REGISTERS, builder.engine.grad.registers() + [builder.engine.hot.counts["updated"]]))
+    totals = {
+        "ECC_CORRECTED": sum(result.ecc_corrected for result in results),
+        "ECC_UNCORRECTED": sum(result.ecc_uncorrected for result in results),
+        "HOT_LOOKUPS": hot["lookups"], "HOT_HITS": hot["hits"], "HOT_ECC_CORRECTED": hot["corrected"],
+        "HOT_ECC_UNCORR": hot["uncorrected"], "HOT_TAG_PARITY": hot["parity"],
+        "GRAD_CONTRIB": grad["contrib"], "GRAD_MERGED": grad["merged"], "GRAD_ROWS": grad["rows"],
+        "GRAD_GROUPS": grad["groups"], "GRAD_ECC_CORR": grad["corrected"], "GRAD_ECC_UNCORR": grad["uncorrected"],
+        "HOT_UPDATED": grad["hot_updated"],
+    }
+    lines = []
+    for name in names:
+        total = totals.get(name, -1)
+        if total == 0:
+            raise CaseError(f"{name} stays zero in the case, so no clear can race an increment")
+        lines.append(f"clear_counter {CLEAR_COUNTERS[name]:03x} {total} {name}\n")
+    return lines
 
 
 def grad_limits(case, results):
