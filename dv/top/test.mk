@@ -142,10 +142,12 @@ TOP_DIRECTED_BOTH  := starve_d16 long_bag_first_d64 mean_then_weighted offset_de
 TOP_DIRECTED_FP8   := fp8_specials fp8_nan_review fp8_4k_rows fp8_code7 fp8_all_formats
 TOP_DIRECTED_HOT   := hot_pin_mixed hot_odd_beats hot_neighbour_ue hot_dup hot_ring hot_4k_fail hot_inject \
                       hot_stale hot_full hot_reset hot_reset_gather hot_stop hot_ue_wide
+TOP_DIRECTED_CLEAR := counter_clear counter_clear_ue counter_clear_parity
 TOP_DIRECTED_default := $(TOP_DIRECTED_BOTH) starve_d256 long_bag_first_d128 d256_then_d64 d64_then_d256 \
-                        f_not_multiple_n16 latency_every_f_n16 $(TOP_DIRECTED_FP8) $(TOP_DIRECTED_HOT)
+                        f_not_multiple_n16 latency_every_f_n16 $(TOP_DIRECTED_FP8) $(TOP_DIRECTED_HOT) \
+                        $(TOP_DIRECTED_CLEAR)
 TOP_DIRECTED_small   := $(TOP_DIRECTED_BOTH) f_not_multiple_n8 latency_every_f_n8 $(TOP_DIRECTED_FP8) \
-                        $(TOP_DIRECTED_HOT)
+                        $(TOP_DIRECTED_HOT) $(TOP_DIRECTED_CLEAR)
 TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8) hot_ue_wide
 
 # The ci share leaves out 24 small-build runs of cases that also run on the default build. They hit
@@ -154,7 +156,8 @@ TOP_DIRECTED_mid     := latency_every_f_mid $(TOP_DIRECTED_FP8) hot_ue_wide
 TOP_DIRECTED_ci_default   := $(TOP_DIRECTED_default)
 TOP_DIRECTED_ci_small     := f_not_multiple_n8 latency_every_f_n8 back_to_back_tables first_error_order \
                              reset_mid_traffic registers ecc_inject cq_full_reset fp8_4k_rows fp8_code7 \
-                             hot_dup hot_full hot_reset_gather hot_stale hot_ue_wide hot_4k_fail
+                             hot_dup hot_full hot_reset_gather hot_stale hot_ue_wide hot_4k_fail \
+                             $(TOP_DIRECTED_CLEAR)
 TOP_DIRECTED_ci_mid       := $(TOP_DIRECTED_mid)
 TOP_DIRECTED_full_default := $(TOP_DIRECTED_default)
 TOP_DIRECTED_full_small   := $(TOP_DIRECTED_small)
