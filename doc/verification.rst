@@ -794,6 +794,76 @@ read IDs, which hides the lookup's latency. The mean job time is 14 cycles
 longer with the cache, a difference that 32 seeds do not resolve from the
 spread between seeds.
 
+Counter clears
+--------------
+
+A write to a counter clears it in the cycle the write is accepted, so a read
+accepted in the next cycle returns zero and only an increment in the write's
+own cycle can be lost (interface specification, sections Registers and
+Simultaneous events). The testbench holds the backward unit's counters to
+the same rule. ``make test-top-directed`` checks every counter that a write
+clears with the three cases below, on the default and small builds, in the
+ci share too.
+
+A case with a ``clear_counters`` list runs its jobs once as usual and then
+sweeps each counter in runs of its own from reset. Every run seeds the
+random stream again, arms the case's flips, rings every job with one
+doorbell and then drives the AXI4-Lite port without drawing a random
+number, so the memory models give the same responses in every run. The
+testbench folds every handshake on the memory ports into a hash with its
+cycle, and a run whose hash differs from the first run's fails the case,
+because the runs could then not be compared. For each counter the sweep
+goes as follows.
+
+1. Two runs read the counter in every even and every odd cycle, and poll
+   for the completions only from the cycle by which the first run found
+   every job complete. Together they give the counter's value in every
+   cycle.
+2. One run for every cycle c from the one before the first increment to the
+   one after it, and one more 16 cycles after the poll that found every job
+   complete, has a write of zero to the counter accepted in cycle c and a
+   read of it accepted in cycle c + 1.
+3. Every run then checks the completion entries and reads the counter once
+   more.
+
+An access that is not accepted in its planned cycle fails the case. The
+read in cycle c + 1 must return zero, and the final count must equal the
+total less the traced value in cycle c + 1. The total is the model's, or
+for ``GRAD_STALLS`` and ``GRAD_HOLDS``, which depend on timing, the count at
+the end of the traced runs. The case also fails unless one of its clears
+came in the cycle before an increment. The generator writes one
+``clear_counter`` line with the offset and the total for every counter. It
+stops when a listed counter stays zero, when a flip is not on the first job
+that can apply it (the sweep arms every flip before its one doorbell), when
+the ring has no free slot beyond the jobs, when there are more than 16 jobs,
+or when the case has patches, resets in mid-traffic or stray responses.
+
+==========================  ====================================================
+Case                        Counters and jobs
+==========================  ====================================================
+``counter_clear``           ``ECC_CORRECTED``, ``HOT_LOOKUPS``, ``HOT_HITS``,
+                            ``HOT_ECC_CORRECTED``, ``GRAD_CONTRIB``,
+                            ``GRAD_MERGED``, ``GRAD_ROWS``, ``GRAD_GROUPS``,
+                            ``GRAD_ECC_CORR``, ``GRAD_STALLS``, ``GRAD_HOLDS``
+                            and ``HOT_UPDATED``. A pin job of two FP32 rows at
+                            D = 16 with one bit flipped in a data codeword, a
+                            gather of one sample with ``flags[6]`` that looks
+                            each row up three times with one bit flipped in the
+                            scratchpad, and a backward job into the same table
+                            with one bit flipped in the first accumulator word,
+                            a repeated row, a row in two groups and write
+                            responses held 40 cycles
+``counter_clear_ue``        ``ECC_UNCORRECTED``, ``HOT_ECC_UNCORR`` and
+                            ``GRAD_ECC_UNCORR``, with two bits flipped in each
+                            of the same three jobs
+``counter_clear_parity``    ``HOT_TAG_PARITY``, with one bit flipped in the pin
+                            job's first entry, followed by the gather
+==========================  ====================================================
+
+A copy of the RTL in which a clearing write took effect one cycle late
+failed all three cases on both builds, with a wrong read after the clear or
+a wrong final count for every swept counter.
+
 Row burst assertions
 --------------------
 
