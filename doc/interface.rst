@@ -1010,6 +1010,7 @@ sticky status event and its write-one-to-clear      the event wins and the bit s
 ``GRAD_INJECT`` write and the flip being applied    the write wins, so a new ``ARM`` is kept
 ECC counter increment and its clearing write        the clear wins
 cache counter increment and its clearing write      the clear wins
+gradient counter increment and its clearing write   the clear wins
 control reads and row bursts on port 0              they alternate when both wait, and which goes
                                                     first after reset is free
 ==================================================  ==================================================
