@@ -1390,6 +1390,7 @@ module tb_top
     bit [31:0] ctrl;
     bit ring_more;
     bit ring_idle;
+    bit ring_waiting;
     waiting_for = "the STOP and IDLE checks";
     ctrl = irq_mode ? CTRL_IRQ_EN : 0;
     $display("top: STOP with job 0 in flight at cycle %0d", tb_cycle);
@@ -1418,9 +1419,16 @@ module tb_top
     end while (!status[0] && tb_cycle < deadline);
     if (!status[0]) report_error("IDLE never set after STOP");
     if (status[6:4] != 0) report_error($sformatf("STATUS reads 0x%08h with IDLE set", status));
-    if (ring_more && ring_idle && patch_jobs.exists(submitted - 1) && collected < submitted)
+
+    // IDLE covers only the jobs fetched. A job rung before STOP and not yet fetched runs first
+    // once STOP is cleared, so a flip armed now would land in its first chunk. Such a job is
+    // already a descriptor waiting in the ring, and the job that needs an idle engine is left
+    // to the doorbells, which ring it once every earlier job is collected
+    ring_waiting = submitted > int'(desc_fetches);
+    if (ring_more && ring_idle && !ring_waiting && patch_jobs.exists(submitted - 1) &&
+        collected < submitted)
       report_error("the STOP check cannot ring a job that follows a memory patch");
-    else if (ring_more && ring_idle) begin
+    else if (ring_more && ring_idle && !ring_waiting) begin
       if (hot_injects.exists(submitted)) arm_hot_injection(submitted);
       if (grad_injects.exists(submitted)) arm_grad_injection(submitted);
       if (ecc_cases.exists(submitted)) arm_injection(submitted);
