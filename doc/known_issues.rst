@@ -148,16 +148,6 @@ Tests
      - Reason
    * - The end stamp of a job without writes is checked against its bounds
      - The specification gives only a range for it.
-   * - ``make regress`` seed 423 misses the scratchpad's uncorrectable count
-     - On the default and mid builds the random case of seed 423, whose
-       scenario flips two bits of a pooled vector, ends with
-       ``ECC_UNCORRECTED`` after job 4 reading 2 where the model expects 1
-       (3 where it expects 2 on the mid build), so all six of its jobs count
-       as misses. The small build passes. The default build's run on the
-       sources before the backward scatter-add gives the same count, so the
-       cause lies in how the case aims its flip or in the scratchpad's count,
-       not in the backward path. It has not been analysed, and the mid
-       build was not run on the earlier sources.
    * - ``make test-grad`` bounds ``GRAD_STALLS`` and ``GRAD_HOLDS`` only
      - The model has no timing. The test requires no stalls without a
        merge, no holds without a row in two groups, and a hold in the
