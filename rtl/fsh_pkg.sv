@@ -139,12 +139,14 @@ package fsh_pkg;
   localparam int ROW_PITCH_W = 7;
   localparam int ROW_TRAILER_BYTES = 8;
 
+  // The netlist checks compile this package with Icarus, which has no
+  // inside operator and no enum-typed conditional, so the helpers avoid both
   function automatic logic fmt_quantized(fmt_e fmt);
-    return fmt inside {FMT_INT8, FMT_INT4};
+    return (fmt == FMT_INT8) || (fmt == FMT_INT4);
   endfunction
 
   function automatic logic fmt_fp8(fmt_e fmt);
-    return fmt inside {FMT_FP8_E4M3, FMT_FP8_E5M2};
+    return (fmt == FMT_FP8_E4M3) || (fmt == FMT_FP8_E5M2);
   endfunction
 
   function automatic logic [ROW_SIZE_W-1:0] row_payload_bytes(fmt_e fmt, logic [DIM_W-1:0] dim);
@@ -525,10 +527,15 @@ package fsh_pkg;
   // Set of a row address: bits 47:4 folded by XOR, slice by slice from bit 4
   function automatic logic [HOT_TAG_ADDR_W-1:0] hot_set_fold(logic [HOT_TAG_ADDR_W-1:0] addr,
                                                                int set_w);
-    hot_set_fold = '0;
+    logic [HOT_TAG_ADDR_W-1:0] folded;
+
+    // Fold into a local, because Icarus, which compiles this package for the
+    // netlist checks, drops an indexed XOR-assign to the function's name
+    folded = '0;
     for (int bit_index = 0; bit_index < HOT_TAG_ADDR_W; bit_index++) begin
-      hot_set_fold[bit_index%set_w] ^= addr[bit_index];
+      folded[bit_index%set_w] = folded[bit_index%set_w] ^ addr[bit_index];
     end
+    return folded;
   endfunction
 
   // Backward scatter-add
@@ -686,7 +693,8 @@ package fsh_pkg;
   function automatic err_e err_first(err_e held, err_e incoming);
     if (held == ERR_NONE) return incoming;
     if (incoming == ERR_NONE) return held;
-    return (incoming < held) ? incoming : held;
+    if (incoming < held) return incoming;
+    return held;
   endfunction
 
   // Add one feature's error to a sample summary, lowest feature first
