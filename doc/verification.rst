@@ -800,8 +800,7 @@ Counter clears
 A write to a counter clears it in the cycle the write is accepted, so a read
 accepted in the next cycle returns zero and only an increment in the write's
 own cycle can be lost (interface specification, sections Registers and
-Simultaneous events). The testbench holds the backward unit's counters to
-the same rule. ``make test-top-directed`` checks every counter that a write
+Simultaneous events). ``make test-top-directed`` checks every counter that a write
 clears with the three cases below, on the default and small builds, in the
 ci share too.
 
