@@ -2062,7 +2062,9 @@ Only ``test-top-directed`` changed its runs. The other differences come
 from the generator's start and from the load of the machine.
 
 At full size (``TEST_SIZE=full``), ``make test-top-directed`` passed all 91
-runs in 288 s of CPU time, on builds made by ``make test-top``.
+runs that it then had in 288 s of CPU time, on builds made by
+``make test-top``. It now has 99, and the eight added runs (the counter
+clear and stray response cases) also run in the ci share.
 
 Every ``tb_top`` build, the one on the macro models included, also gets the
 two build options of the unit tests (``TOP_VLT`` in ``dv/top/test.mk``):

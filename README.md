@@ -390,8 +390,8 @@ Two test groups are sized. The dequantizer test's ci share has 20,000 INT8
 rows of D = 256, each with its own (scale, bias) pair, and 2,000 INT4 rows,
 against 200,000 and 20,000 at full size, and it still puts every code on
 every lane and reaches every format and cover point. The ci share of
-`test-top-directed` leaves out 24 of its 40 small-build runs, each of a
-case that also runs on the default build, so CI runs 67 of the group's 91
+`test-top-directed` leaves out 24 of its 44 small-build runs, each of a
+case that also runs on the default build, so CI runs 75 of the group's 99
 runs. The runs left out hit no coverage point that the group's other runs
 miss, with the points of each build counted apart. Every other test group runs the same
 seeds and cases in CI as at full size. `make test-full` runs every test
