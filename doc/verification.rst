@@ -978,7 +978,8 @@ macro models and runs ``first_fp32_f2`` and one random job.
 Port constraints
 ----------------
 
-``make test-sdc`` times ``syn/constraints.sdc`` with OpenSTA on a netlist of
+``make test-sdc``, which ``make pnr-check`` runs before it reads the layout
+reports, times ``syn/constraints.sdc`` with OpenSTA on a netlist of
 two ASAP7 cells (``dv/sdc/fsh_sdc_hold.v``). A ``DFFHQNx1_ASAP7_75t_R`` flop
 takes its D from the input ``in_data``, and its QN drives an
 ``INVx1_ASAP7_75t_R`` to the output ``out_data``. The test reads the five

@@ -125,7 +125,7 @@ pnr:
 	$(MAKE) --no-print-directory gate || status=1; \
 	exit $$status
 
-pnr-check:
+pnr-check: test-sdc
 	@$(PYTHON) syn/pnr_check.py $(PNR_WORK) $(foreach run,$(PNR_RUNS),$(run):$(PNR_DESIGN_$(run)))
 
 # Synthesize one run only, to size it before layout

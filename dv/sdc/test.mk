@@ -1,6 +1,7 @@
 # Hold check of the port budgets in syn/constraints.sdc on a few ASAP7 cells
 
-TESTS += sdc
+# It reads the ASAP7 libraries of the flow scripts, so it runs with the layout
+# checks (make pnr-check) and not with the test groups of CI
 
 STA             ?= sta
 SDC_BUILD       := $(BUILD)/sdc

@@ -209,8 +209,9 @@ on every port, and is timed at the slow (WC) and fast (BC) corners. Every
 port has 500 ps of external delay for setup. An input may change 50 ps after
 the clock edge, and an output must hold its value until 50 ps after it (a
 minimum output delay of -50 ps), so both sides of a unit boundary assume the
-same 50 ps and a run's hold figures cover its outputs. `make test-sdc`
-checks these budgets as a layout run reads them. Layout
+same 50 ps and a run's hold figures cover its outputs. `make test-sdc`,
+which `make pnr-check` runs first, checks these budgets as a layout run
+reads them and needs OpenSTA (`sta`). Layout
 runs set `FSH_LAYOUT`, which keeps the reset recovery and removal checks that
 synthesis cuts and refers the port delays to the clock tree, as the comments
 in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
@@ -359,7 +360,8 @@ reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 | `make pnr` | every run, smallest first, then `make pnr-check` and `make gate` |
 | `make pnr-run-<run>` | one run from synthesis to the final report, then its check |
 | `make pnr-synth-<run>` | synthesis of one run only, to size it |
-| `make pnr-check` | reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
+| `make test-sdc` | the port delays of `syn/constraints.sdc` as OpenSTA reads them in a layout run, and a hold violation at an output of two ASAP7 cells at the fast corner, which shows that the constraints check hold at outputs; it reads the ASAP7 libraries in `FLOW_HOME`, so it runs with `make pnr-check` and not in CI |
+| `make pnr-check` | runs `make test-sdc`, then reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
 | `make gate` | `make gate-reset` and `make gate-top` on one run |
 | `make layout-equiv` | eqy proofs that the RTL of each run laid out on earlier sources (`LAYOUT_EQUIV_RUNS`) is unchanged since the commit it was laid out from or that recorded its figures (`LAYOUT_EQUIV_BASE_<run>`), at the run's parameters with the RAM macros as black boxes |
 
@@ -369,8 +371,7 @@ run is kept apart from edits made while it runs.
 ## Running the tests
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy
-with bitwuzla, OpenSTA (`sta`), the OpenROAD flow scripts in `FLOW_HOME` for
-their ASAP7 libraries, GNU make, ccache, `flock`, `/usr/bin/time` and Python
+with bitwuzla, GNU make, ccache, `flock`, `/usr/bin/time` and Python
 3.11 with the packages in `dv/requirements.txt`. The continuous integration script `.ci/run` installs
 the missing Debian packages and the Python packages into `build/venv`,
 checks every tool, and then runs the test command:
@@ -459,7 +460,6 @@ all 20 test groups of that time at full size, with all 91 directed runs, in
 | `test-ia` | every tile's results against NumPy in the specified order, masking, dense copy and the latency at every F for N = 16, 8 and 2 |
 | `test-flat`, `test-ow` | output row layout and conversion, write bursts, 4 KB, 32 outstanding, write errors, job ends and stamps |
 | `test-model` | reference model self-checks and the onnxruntime cross-check |
-| `test-sdc` | the port delays of `syn/constraints.sdc` as OpenSTA reads them in a layout run, and a hold violation at an output of two ASAP7 cells at the fast corner, which shows that the constraints check hold at outputs |
 | `test-grad-collect` | the gradient unit's collect side against a NumPy model of the groups: repeats back to back and three lookups apart, closes by a full set and by full words, hits on the closing group, bag and row errors, one- and two-bit injection, every D, on four sizes |
 | `test-grad-flush` | the flush side with a behavioural collect side: out-of-order row reads with 4 KB splits, write responses held up to 600 cycles, the read hold, row errors, on one and two ports |
 | `test-grad-unit` | the whole gradient unit in sum mode against FP32 sums of the testbench, with rows, read hold, cache copy and counters checked |
