@@ -188,6 +188,26 @@ Tests
      - The reorder buffer test covers it (237 such cycles).
    * - The carry into ``CYCLE_HI`` is tested by forcing the low counter
      - A real carry takes 2^32 cycles.
+   * - The counter clear sweep takes two of its totals from its own runs
+     - ``GRAD_STALLS`` and ``GRAD_HOLDS`` depend on timing and the model
+       gives no total for them, so the cases ``counter_clear`` and
+       ``counter_clear_ue`` compare their final counts with the counts at
+       the end of the traced runs. For these two the sweep checks that a
+       clear and an increment in the next cycle are both kept, not the
+       total itself.
+   * - The clear assertions of the register file trust its own write decode
+     - ``a_ecc_clear_write``, ``a_hot_clear_write`` and
+       ``a_grad_clear_write`` in ``fsh_cmd_regs_chk`` compare each clear
+       with the accepted write as the register file's ``wr_fire`` and
+       ``wr_addr`` give it. They check the address and the cycle of each
+       clear, not the acceptance of the write on the AXI4-Lite port, which
+       the unit and top-level tests check.
+   * - A stray response in the cycle that opens a burst on its ID is not
+       specified
+     - The port checkers count the new burst before the response, so such a
+       response would be counted. The testbench never sends one, because it
+       holds ``AWREADY`` and ``ARREADY`` low while it sends a stray
+       response.
    * - The mid-traffic reset never lands while the engine is held
      - ``+reset_mid`` fires on an output write, so it cuts off the STOP and
        full-queue checks only while the engine waits for IDLE or the queue
