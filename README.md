@@ -123,7 +123,7 @@ top is linked from the unit netlists.
 
 | Design | Cells | Macros | Buffers added | Worst setup slack (ps) | Make target | Sources |
 |---|---|---|---|---|---|---|
-| `fsh_cmd` | 38,342 | 0 | 3,393 | 1299.9 | `make synth-fsh_cmd` | current |
+| `fsh_cmd` | 38,488 | 0 | 3,397 | 1207.2 | `make synth-fsh_cmd` | current |
 | `fsh_idx` | 99,831 | 36 | 10,228 | 559.8 | `make synth-fsh_idx` | before the backward scatter-add |
 | `fsh_hot` | 87,503 | 40 | 10,911 | 312.1 | `make synth-fsh_hot` | with the wide macros, before the backward scatter-add |
 | `fsh_issue` | 10,338 | 0 | 673 | 1466.5 | `make synth-fsh_issue` | current |
@@ -136,8 +136,9 @@ top is linked from the unit netlists.
 | `fsh_ow` | 36,630 | 0 | 3,265 | 1288.0 | `make synth-fsh_ow` | current |
 | `fsh_top` (linked) | 2,479,800 | 344 | 229,528 | 513.5 | `make synth-fsh_top SYN_RELINK=1` | linked from the unit netlists above, before the wide macros |
 
-The command processor, the issuer and the output writer were synthesized
-and timed one at a time on the sources with the backward scatter-add. The
+The command processor was synthesized and timed again with its counter
+clears taken from the write decode, and the issuer and the output writer
+one at a time on the sources with the backward scatter-add. The
 rows marked before the backward scatter-add were synthesized on the sources
 with the cache, the issuer and the reorder buffer with the 512-entry row
 table, which adds 20,372 cells and 8 macros to the reorder buffer, and the
