@@ -256,7 +256,16 @@ includes the macros. Slack is the worst over all path groups, including the
 reset recovery and removal checks. The time is the sum of the flow steps'
 elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
-means that the run was laid out on the present RTL of its design. The runs
+means that the run was laid out on the present RTL of its design with the
+present constraints. The runs marked before the output hold budget were laid
+out with a minimum output delay of +50 ps, which asks no hold of an output,
+so their hold figures do not cover their outputs. The current runs were laid
+out from the sources of the commit that gave every output its negative
+minimum delay, or, for `cmd`, of the commit that moved the counter clears to
+the write decode. The package changed after both only in the text of three
+helper functions (equal comparisons for an `inside` test, and a local
+variable in the set fold), so that Icarus compiles it for the netlist
+checks, and the logic is the same. The runs
 marked proved unchanged were laid out on earlier sources, and
 `make layout-equiv` proves their RTL unchanged since the commit they were
 laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
@@ -295,26 +304,26 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `fp32_add` | `fsh_fp32_add` | none | 2,414 | 0 | 308.1 | 1168.3 | 102.3 | 1625.2 | 50.3 | 0 | 0 | 10 | earlier, proved unchanged |
-| `fp32_mul` | `fsh_fp32_mul` | none | 4,735 | 0 | 572.0 | 529.8 | 101.7 | 1317.8 | 50.3 | 0 | 0 | 17 | earlier, proved unchanged |
-| `idx_bag` | `fsh_idx_bag` | none | 2,711 | 0 | 365.6 | 824.3 | 50.7 | 1197.6 | 40.0 | 0 | 0 | 48 | before the backward scatter-add |
-| `rob_bagq` | `fsh_rob_bagq` | none | 3,295 | 4 | 1584.3 | 723.3 | 39.8 | 744.4 | 18.5 | 0 | 0 | 26 | current |
-| `issue` | `fsh_issue` | default build | 10,937 | 0 | 1527.2 | 1057.1 | 43.8 | 1654.0 | 38.1 | 0 | 0 | 12 | current |
-| `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | before the backward scatter-add |
-| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 34.8 | 0 | 0 | 74 | current |
-| `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | before the backward scatter-add |
-| `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | before the backward scatter-add |
-| `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current |
-| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged |
-| `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | before the backward scatter-add |
-| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged |
-| `deq` | `fsh_deq` | LANES 2 | 14,964 | 0 | 1905.2 | 929.2 | 38.5 | 1508.8 | 37.6 | 0 | 0 | 26 | earlier, with FP8 tables, proved unchanged |
-| `pool` | `fsh_pool` | LANES 2 | 21,910 | 0 | 2890.3 | 244.8 | 49.7 | 1167.1 | 36.5 | 0 | 0 | 66 | current |
-| `cmd` | `fsh_cmd` | default build | 38,902 | 0 | 5640.0 | 890.7 | 38.4 | 1277.8 | 27.6 | 0 | 0 | 65 | current |
-| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags, laid out with the old mapping |
-| `hot_lookup` | `fsh_hot_lookup` | none | 8,252 | 0 | 1224.3 | 1165.7 | 50.6 | 1587.7 | 29.9 | 0 | 0 | 58 | earlier, with the cache, proved unchanged |
-| `hot_fill` | `fsh_hot_fill` | none | 15,308 | 4 | 3296.8 | 668.5 | 47.6 | 718.6 | 27.4 | 0 | 0 | 121 | earlier, with the cache, proved unchanged |
+| `fp32_add` | `fsh_fp32_add` | none | 2,432 | 0 | 305.8 | 1163.2 | 96.6 | 1622.9 | 19.6 | 0 | 0 | 5 | current |
+| `fp32_mul` | `fsh_fp32_mul` | none | 4,879 | 0 | 588.8 | 499.5 | 98.1 | 1310.0 | 19.6 | 0 | 0 | 8 | current |
+| `idx_bag` | `fsh_idx_bag` | none | 3,041 | 0 | 392.3 | 795.8 | 36.7 | 1187.2 | 21.1 | 0 | 0 | 11 | current |
+| `rob_bagq` | `fsh_rob_bagq` | none | 3,436 | 4 | 1594.6 | 727.0 | 39.8 | 744.5 | 17.9 | 0 | 0 | 12 | current |
+| `issue` | `fsh_issue` | default build | 11,396 | 0 | 1560.7 | 1058.5 | 44.9 | 1656.8 | 17.4 | 0 | 0 | 23 | current |
+| `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | before the backward scatter-add, before the output hold budget |
+| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 34.8 | 0 | 0 | 74 | current, before the output hold budget |
+| `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | before the backward scatter-add, before the output hold budget |
+| `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | before the backward scatter-add, before the output hold budget |
+| `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current, before the output hold budget |
+| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged, before the output hold budget |
+| `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | before the backward scatter-add, before the output hold budget |
+| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged, before the output hold budget |
+| `deq` | `fsh_deq` | LANES 2 | 15,343 | 0 | 1942.0 | 933.1 | 39.2 | 1517.4 | 17.8 | 0 | 0 | 33 | current |
+| `pool` | `fsh_pool` | LANES 2 | 22,047 | 0 | 2900.3 | 244.2 | 49.8 | 1167.0 | 21.7 | 0 | 0 | 47 | current |
+| `cmd` | `fsh_cmd` | default build | 39,481 | 0 | 5685.3 | 957.8 | 54.5 | 1241.4 | 9.2 | 0 | 0 | 78 | current |
+| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table, before the output hold budget |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags, laid out with the old mapping, before the output hold budget |
+| `hot_lookup` | `fsh_hot_lookup` | none | 8,268 | 0 | 1225.4 | 1156.2 | 51.3 | 1581.9 | 15.6 | 0 | 0 | 19 | current |
+| `hot_fill` | `fsh_hot_fill` | none | 15,881 | 4 | 3338.5 | 665.0 | 48.8 | 718.7 | 16.7 | 0 | 0 | 37 | current |
 
 The `fp32_add` run gives the same figures with the
 hold margin as without it, because its hold slack exceeds the margin
