@@ -265,7 +265,8 @@ minimum delay, or, for `cmd`, of the commit that moved the counter clears to
 the write decode. The package changed after both only in the text of three
 helper functions (equal comparisons for an `inside` test, and a local
 variable in the set fold), so that Icarus compiles it for the netlist
-checks, and the logic is the same. The runs
+checks. The logic is the same by reading, and no equivalence proof was run
+for it. The runs
 marked proved unchanged were laid out on earlier sources, and
 `make layout-equiv` proves their RTL unchanged since the commit they were
 laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
