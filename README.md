@@ -96,7 +96,7 @@ marks the runs whose sources have changed since.
 | Gather with hits | at least 90% of 128 bytes a cycle into pooling on the small build, BF16 rows at D = 64, 75% of lookups to pinned rows | met: 97.8%, with a peak of 445 of the row table's 512 entries. Without pinned rows 30.7%, with a peak of 116 entries. Pinning saved 3,072 of 4,112 row bursts, as the model predicts. Measured with the cache | `make measure-hot` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | With the pinned hot-row cache, 1280.7 cycles a sample against 1280 (1.001), with no cache lookups in the run, at both row-table sizes. Before the cache, 1280.2 | `make measure-overlap` |
 | Bit-exact results | at least 99% of jobs | With the backward scatter-add, 1,215 of 1,227 jobs (99.0%): seeds 421 to 436 and the directed cases, backward cases included, on each build, default 523 of 529 (98.9%), small 432 of 432, mid 260 of 266 (97.7%). The 240 backward jobs (68 in random cases, 172 in directed cases) all match. The 12 misses were the six jobs of seed 423 on the default and mid builds, where the testbench armed a flip while a job rung before `STOP` was still unfetched, so the flip rightly went into that job. With the testbench mended, seeds 423 and 1 give 6 of 6 jobs each on the default and mid builds. With the pinned hot-row cache and the 512-entry row table, 100% of 832 jobs: seeds 401 to 408 and the directed cases on each build, default 379 of 379, small 297 of 297, mid 156 of 156. The same seeds gave the same 832 of 832 with the row table at 256 entries. The 240 random jobs held 60 pin, 27 unpin-list and 9 unpin-all jobs and 61 gathers with cache hits, and the directed cases 70 pin, 6 unpin-list and 6 unpin-all jobs and 64 gathers with hits, of which the mid build's only cache case, `hot_ue_wide`, holds 4 pin jobs and 2 gathers with hits. With the FP8 tables, 100% of 570 jobs: seeds 1 to 8 and the directed cases on each build, default 263 of 263, small 189 of 189, mid 118 of 118, with FP8 tables in 122 of the 144 random jobs. On release 1.0, 100% of 693 jobs: seeds 381 to 400 and the directed cases on each build, default 295 of 295, small 238 of 238, mid 160 of 160, with the stamps checked as above and random cases that wrap the ring, set STOP, send stray responses and flip ECC bits. The directed cases fill the completion queue. Earlier RTL gave 1,488 of 1,488 (seeds 301 to 360), 2,805 of 2,805 (seeds 161 to 300) and 3,165 of 3,165 (seeds 1 to 160). | `make regress REGRESS_SEEDS=421-436`, `dv/regress/fsh_regress.py --builds default mid --seeds "1 423" --backward` on the `tb_top` builds of `make regress`, `make regress REGRESS_SEEDS=401-408`, `make regress REGRESS_SEEDS=1-8`, `make regress REGRESS_SEEDS=381-400` |
-| Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | With the backward scatter-add, 4,517 of 4,521 lines (99.9%) and 1,995 of 2,000 branches (99.8%) in total after 7 listed exclusions, every unit at least 99.1% of branches (`fsh_grad` and its parts 99.6% of lines and 99.1% of branches, `fsh_hot` 99.8% and 99.2%), 143 of 143 cover points and bins, with every tb_top build instrumented | `make coverage` |
+| Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | On the present sources, 4,511 of 4,515 lines (99.9%) and 1,995 of 2,000 branches (99.8%) in total after 7 listed exclusions, every unit at least 99.1% of branches (`fsh_grad` and its parts 99.6% of lines and 99.1% of branches, `fsh_hot` 99.8% and 99.2%), 143 of 143 cover points and bins, with every tb_top build instrumented | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag (39,120 rows in 39,126 cycles, the idle cycles at the change between the run's two jobs) | `make test-idx` |
 
 K is 42 for the 16 by 16 array, 34 for 8 by 8 and 28 for 2 by 2. The
@@ -423,6 +423,13 @@ run stops at its first failing check (`STOP_ON_ERROR=1`), so the rest of its
 test group is skipped, and it compiles its testbenches without C++
 optimization, except the reorder buffer and pooling tests, whose own `-O1`
 comes later on the Verilator command line and wins.
+
+On the present sources, a clean run of `.ci/run` with an empty HOME and
+without `FLOW_HOME`, pinned to four cores with `taskset` while layout runs
+used the other cores, passed all seven stages in 2,408 s (40 minutes), with
+5,982 s of CPU time in the stages: test 2,573 s, mutants 1,347 s, formal
+984 s, mutants-equiv 919 s, elab 82 s, lint 71 s and coverage 6 s. That is
+141 s of CPU time more than the two-core run below, which was not repeated.
 
 CI fits in an hour on two cores. A clean run of `.ci/run` with an empty
 HOME on the sources with the backward scatter-add, pinned to two cores with
