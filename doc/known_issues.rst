@@ -53,8 +53,8 @@ Timing and sign-off
        were not read. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
-       LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (21,910
-       and 14,964 cells, +244.8 ps and +929.2 ps at the slow corner). A
+       LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,047
+       and 15,343 cells, +244.2 ps and +933.1 ps at the slow corner). A
        two-lane layout does not carry the load of the signals
        that fan out to all 64 lanes (the common enable, the row scale into every
        lane's operand register and the multiplier operands).
