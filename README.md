@@ -313,9 +313,9 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 | `rob_bagq` | `fsh_rob_bagq` | none | 3,436 | 4 | 1594.6 | 727.0 | 39.8 | 744.5 | 17.9 | 0 | 0 | 12 | current |
 | `issue` | `fsh_issue` | default build | 11,396 | 0 | 1560.7 | 1058.5 | 44.9 | 1656.8 | 17.4 | 0 | 0 | 23 | current |
 | `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | before the backward scatter-add, before the output hold budget |
-| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 34.8 | 0 | 0 | 74 | current, before the output hold budget |
+| `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 27.7 | 0 | 0 | 39 | current |
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | before the backward scatter-add, before the output hold budget |
-| `idx_off` | `fsh_idx_off` | none | 19,478 | 10 | 5549.2 | 590.9 | 48.0 | 727.2 | 22.3 | 0 | 0 | 73 | before the backward scatter-add, before the output hold budget |
+| `idx_off` | `fsh_idx_off` | none | 20,615 | 10 | 5710.5 | 665.1 | 31.4 | 741.6 | 12.5 | 0 | 0 | 53 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current, before the output hold budget |
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged, before the output hold budget |
 | `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | before the backward scatter-add, before the output hold budget |
