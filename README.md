@@ -267,8 +267,9 @@ helper functions (equal comparisons for an `inside` test, and a local
 variable in the set fold), so that Icarus compiles it for the netlist
 checks. `make layout-equiv` proves the RTL of `deq`, `hot_lookup`,
 `hot_fill`, `fp32_add`, `fp32_mul`, `idx_bag` and `issue` unchanged since
-the commit each was laid out from. `cmd` and `rob_bagq` use none of the
-three functions, and `pool` uses them and has no proof. The runs
+the commit each was laid out from. `cmd`, `rob_bagq` and `idx_off` use
+none of the three functions, and `pool` and `rob_win` use them and have no
+proof. The runs
 marked proved unchanged were laid out on earlier sources, and
 `make layout-equiv` proves their RTL unchanged since the commit they were
 laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
