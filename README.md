@@ -262,14 +262,15 @@ out with a minimum output delay of +50 ps, which asks no hold of an output,
 so their hold figures do not cover their outputs. The current runs were laid
 out from the sources of the commit that gave every output its negative
 minimum delay, or, for `cmd`, of the commit that moved the counter clears to
-the write decode. The package changed after both only in the text of three
-helper functions (equal comparisons for an `inside` test, and a local
-variable in the set fold), so that Icarus compiles it for the netlist
-checks. `make layout-equiv` proves the RTL of `deq`, `hot_lookup`,
-`hot_fill`, `fp32_add`, `fp32_mul`, `idx_bag` and `issue` unchanged since
-the commit each was laid out from. `cmd`, `rob_bagq` and `idx_off` use
-none of the three functions, and `pool` and `rob_win` use them and have no
-proof. The runs
+the write decode. The package changed after both only in the text of four
+helper functions (`fmt_quantized` and `fmt_fp8` compare for equality in
+place of `inside`, `hot_set_fold` folds into a local variable, and
+`err_first` picks with an `if` in place of a conditional), so that Icarus
+compiles it for the netlist checks. `make layout-equiv` proves the RTL of
+`deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`, `idx_bag` and
+`issue` unchanged since the commit each was laid out from. `cmd`,
+`rob_bagq` and `idx_off` use none of the four functions, and `pool` and
+`rob_win` use them and have no proof. The runs
 marked proved unchanged were laid out on earlier sources, and
 `make layout-equiv` proves their RTL unchanged since the commit they were
 laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
