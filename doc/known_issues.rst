@@ -42,15 +42,17 @@ Timing and sign-off
        write copies. The copies leave half a period for the logic in front
        of a single-port wrapper, which sets the worst path of ``fsh_spad`` after synthesis
        (297.2 ps of slack at the slow corner, ``make synth-fsh_spad``).
-   * - Hold slack at the fast corner is thin where RAM macros sit
-     - With the 20 ps repair margin, ``rob_bagq`` ends at 18.5 ps,
-       ``idx_list`` at 21.3 ps, ``idx_off`` at 22.3 ps, ``idx_walk`` at
-       25.0 ps, ``rob_win`` at 34.8 ps, ``idx_row`` at 35.5 ps, ``flat`` and
-       ``rob_rport`` at 35.8 ps and ``spad`` at 36.7 ps of fast-corner hold,
-       because the detailed route takes back a few picoseconds. The margin is
-       not kept in ``rob_bagq``. In the runs before the FP8 tables the worst
-       hold endpoints were inputs of the RAM macros. Those of the later runs
-       were not read. A larger run can lose more.
+   * - Hold slack at the fast corner is thin
+     - Hold is repaired with a 20 ps margin, and the detailed route takes
+       some of it back. Of the runs with the output hold budget, ``cmd``
+       ends at 9.2 ps, at its output ``cmd_hot_job[33]``, ``idx_off`` at
+       12.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
+       ``issue`` at 17.4 ps, ``deq`` at 17.8 ps, ``rob_bagq`` at 17.9 ps,
+       ``fp32_add`` and ``fp32_mul`` at 19.6 ps, ``idx_bag`` at 21.1 ps,
+       ``pool`` at 21.7 ps and ``rob_win`` at 27.7 ps of fast-corner hold.
+       Only the worst endpoint of ``cmd`` was read. The runs before the
+       output hold budget ended between 18.5 and 50.7 ps, but without a hold
+       requirement at their outputs. A larger run can lose more.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,047
