@@ -147,7 +147,7 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill flat idx_bag issue
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill flat idx_bag issue ow
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
@@ -156,7 +156,7 @@ LAYOUT_EQUIV_TIMEOUT ?= 1800
 # Commits each run was laid out from, or that recorded its figures
 LAYOUT_EQUIV_BASE_fp32_add ?= c7324e4
 LAYOUT_EQUIV_BASE_fp32_mul ?= c7324e4
-LAYOUT_EQUIV_BASE_ia       ?= 7a479fc
+LAYOUT_EQUIV_BASE_ia       ?= c7324e4
 LAYOUT_EQUIV_BASE_deq      ?= c7324e4
 LAYOUT_EQUIV_BASE_idx_row  ?= e6d46d2
 LAYOUT_EQUIV_BASE_hot_lookup ?= c7324e4
@@ -164,6 +164,7 @@ LAYOUT_EQUIV_BASE_hot_fill ?= c7324e4
 LAYOUT_EQUIV_BASE_flat     ?= d8fb126
 LAYOUT_EQUIV_BASE_idx_bag  ?= c7324e4
 LAYOUT_EQUIV_BASE_issue    ?= c7324e4
+LAYOUT_EQUIV_BASE_ow       ?= d4feeea
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
 LAYOUT_EQUIV_BASES = $(sort $(foreach run,$(LAYOUT_EQUIV_RUNS),$(call layout_equiv_base,$(run))))

@@ -320,8 +320,8 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 | `idx_off` | `fsh_idx_off` | none | 20,615 | 10 | 5710.5 | 665.1 | 31.4 | 741.6 | 12.5 | 0 | 0 | 53 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current, before the output hold budget |
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged, before the output hold budget |
-| `ow` | `fsh_ow` | default build | 33,213 | 0 | 4747.2 | 1007.5 | 57.7 | 1438.6 | 26.9 | 0 | 0 | 203 | before the backward scatter-add, before the output hold budget |
-| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 33,285 | 0 | 4789.7 | 1090.7 | 50.5 | 1534.8 | 24.1 | 0 | 0 | 43 | earlier, proved unchanged, before the output hold budget |
+| `ow` | `fsh_ow` | default build | 37,512 | 0 | 5217.1 | 832.1 | 54.2 | 1418.4 | 18.2 | 0 | 0 | 47 | current |
+| `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 34,203 | 0 | 4897.4 | 1165.1 | 39.8 | 1602.4 | 19.4 | 0 | 0 | 54 | current |
 | `deq` | `fsh_deq` | LANES 2 | 15,343 | 0 | 1942.0 | 933.1 | 39.2 | 1517.4 | 17.8 | 0 | 0 | 33 | current |
 | `pool` | `fsh_pool` | LANES 2 | 22,047 | 0 | 2900.3 | 244.2 | 49.8 | 1167.0 | 21.7 | 0 | 0 | 47 | current |
 | `cmd` | `fsh_cmd` | default build | 39,481 | 0 | 5685.3 | 957.8 | 54.5 | 1241.4 | 9.2 | 0 | 0 | 78 | current |
