@@ -53,6 +53,20 @@ Timing and sign-off
        Only the worst endpoint of ``cmd`` was read. The runs before the
        output hold budget ended between 18.5 and 50.7 ps, but without a hold
        requirement at their outputs. A larger run can lose more.
+   * - Not every layout is redone with the output hold budget
+     - Every output now has a minimum delay of -50 ps, so a run's hold
+       figures cover its outputs. Of the 22 runs of ``make pnr``, 14 pass
+       with it (the README's Layout section). ``idx_list``, ``flat``,
+       ``rob_rport`` and ``spad`` were not redone. The run of ``spad`` was
+       stopped by the out-of-memory killer at 10.0 GB in detailed routing
+       while three other runs shared the machine, the run of ``rob_rport``
+       was stopped in synthesis to free memory, and ``idx_list`` and
+       ``flat`` were not started for lack of time. ``hot_tags`` and
+       ``hot_data`` have no passing run (Pinned hot-row cache). The hold
+       figures of these runs leave out their outputs, so hold at those
+       outputs, and hence across those unit boundaries, is not checked.
+       ``make pnr-check`` over every run fails for the two cache stores'
+       missing reports.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,047
@@ -410,8 +424,8 @@ closure still lacks.
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
-     - ``hot_lookup``, ``hot_fill``, ``idx_row``, ``idx_bag``, ``issue``,
-       ``rob_win`` and ``ow`` have layouts on the sources with the cache.
+     - ``hot_lookup``, ``hot_fill``, ``idx_bag``, ``idx_off``, ``issue``,
+       ``rob_win``, ``ow`` and ``cmd`` have layouts on the present sources.
        The data store missed in all of its runs. With 72
        ``fakeram7_256x32`` macros its first run failed detailed placement of
        a repair buffer between two macros, its second run with wider halos
@@ -426,14 +440,13 @@ closure still lacks.
        detailed route. The tag store's first run was stopped in detailed
        routing after over an hour with thousands of violations at its macro
        pins, and its second run with wider halos was stopped early in
-       detailed routing to free memory. The command processor passes on the
-       sources with the backward scatter-add. The runs ``rob_rport`` and ``spad``
-       predate the 512-entry row table or the scratchpad's poison flags, and
-       the scratchpad has not been laid out at its full 64 lanes with the
-       256-bit tiling. The runs marked current in the README whose own files
-       are unchanged import the package files, which changed with the cache
-       and the backward scatter-add, and no proof covers them. No run that
-       holds cache logic allows ``make gate-top`` (see the README).
+       detailed routing to free memory. Neither store was run again with
+       the output hold budget. The runs ``rob_rport`` and ``spad`` predate
+       the 512-entry row table or the scratchpad's poison flags. The
+       scratchpad's run at 32 lanes with the 256-bit tiling was stopped by
+       the out-of-memory killer in detailed routing, and no run has been
+       made at its full 64 lanes with that tiling. No run that holds cache
+       logic allows ``make gate-top`` (see the README).
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the
        512-entry row table, limits how far the index fetch runs ahead.
