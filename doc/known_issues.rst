@@ -502,8 +502,10 @@ items below stand.
        processor, the issuer and the output writer meet setup after
        synthesis with the backward job's changes, but the index fetch, the
        reorder buffer and the cache are not synthesized again. The command
-       processor is laid out again with the change, and the layouts in the
-       README of the other units the backward job changed predate it. The
+       processor, the issuer, the output writer and the index fetch's bag
+       and offset stages are laid out again with the change, and the index
+       fetch's walk and row stages and the reorder buffer's read port
+       predate it. The
        index fetch's table-major walk puts one more mux level before the
        ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit

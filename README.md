@@ -61,7 +61,8 @@ the row's earlier writes. Its closure has not been done: its throughput
 target is not measured, the gradient unit is not synthesized or laid out,
 no formal proof or mutant row covers it, and of the units it changed only
 the command processor, the issuer and the output writer are synthesized
-again and only the command processor is laid out again.
+again, and the index fetch's walk and row stages and the reorder buffer's
+read port are not laid out again.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
