@@ -69,9 +69,11 @@ and weakness. None of them is a data corruption or a hang.
 The block passes lint, the tests, coverage, the formal proofs and the
 mutants. Every unit of release 1.0 and the cache met setup at 400 MHz after
 synthesis, with buffer trees but before placement, on the sources the
-synthesis table names, and so did the top linked from them. Every layout run in the Layout table passes at both corners,
-the larger units at reduced sizes or as their submodules, and the table
-marks the runs whose sources have changed since.
+synthesis table names, and so did the top linked from them. Every layout
+run in the Layout table passes at both corners, the larger units at reduced
+sizes or as their submodules, and the table marks the runs whose sources
+have changed since and the runs made before every output had a hold
+requirement.
 
 | Feature | State |
 |---|---|
