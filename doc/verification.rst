@@ -799,10 +799,10 @@ Counter clears
 
 A write to a counter clears it in the cycle the write is accepted, so a read
 accepted in the next cycle returns zero and only an increment in the write's
-own cycle can be lost (interface specification, sections Registers and
-Simultaneous events). ``make test-top-directed`` checks every counter that a write
-clears with the three cases below, on the default and small builds, in the
-ci share too.
+own cycle can be lost (Feshie-EMB interface, sections Registers and
+Simultaneous events). ``make test-top-directed`` checks every counter that a
+write clears with the three cases below, on the default and small builds, in
+the ci share too.
 
 A case with a ``clear_counters`` list runs its jobs once as usual and then
 sweeps each counter in runs of its own from reset. Every run seeds the
@@ -829,13 +829,14 @@ An access that is not accepted in its planned cycle fails the case. The
 read in cycle c + 1 must return zero, and the final count must equal the
 total less the traced value in cycle c + 1. The total is the model's, or
 for ``GRAD_STALLS`` and ``GRAD_HOLDS``, which depend on timing, the count at
-the end of the traced runs. The case also fails unless one of its clears
-came in the cycle before an increment. The generator writes one
-``clear_counter`` line with the offset and the total for every counter. It
-stops when a listed counter stays zero, when a flip is not on the first job
-that can apply it (the sweep arms every flip before its one doorbell), when
-the ring has no free slot beyond the jobs, when there are more than 16 jobs,
-or when the case has patches, resets in mid-traffic or stray responses.
+the end of the traced runs. The case also fails unless, for every counter,
+one of the clears came in the cycle before an increment. The generator
+writes one ``clear_counter`` line with the offset and the total for every
+counter. It stops when a listed counter stays zero, when a flip is not on
+the first job that can apply it (the sweep arms every flip before its one
+doorbell), when the ring has no free slot beyond the jobs, when there are
+more than 16 jobs, or when the case has patches, resets in mid-traffic or
+stray responses.
 
 ==========================  ====================================================
 Case                        Counters and jobs
@@ -860,8 +861,8 @@ Case                        Counters and jobs
 ==========================  ====================================================
 
 A copy of the RTL in which a clearing write took effect one cycle late
-failed all three cases on both builds, with a wrong read after the clear or
-a wrong final count for every swept counter.
+failed all three cases on the default build, with a wrong read after the
+clear or a wrong final count for every swept counter.
 
 Row burst assertions
 --------------------
@@ -892,19 +893,22 @@ Port checkers and stray responses
 ---------------------------------
 
 ``fsh_axi_rd_chk`` and ``fsh_axi_wr_chk`` are bound into ``fsh_top`` in
-every ``tb_top`` build. Their counts of open read bursts and of writes
-waiting for B follow the drop rule of the specification (Feshie-EMB
-interface, section Read IDs), so an R beat or B response whose ID has no
-transaction outstanding is not counted. The write port uses ID 0 only, and a
-B response on any other ID is never counted. This holds in every run, with
-or without ``+inject_stray``, which the generator passes to every case that
-injects stray responses. The plusarg switches off only ``a_b_expected``,
-which flags a B response on an ID other than 0 or with no write waiting.
+every ``tb_top`` build. Their counts of open read bursts, kept by port and
+ID, and of writes waiting for B follow the drop rule of the specification
+(Feshie-EMB interface, section Read IDs), so an R beat or B response whose
+ID has no transaction outstanding is not counted. The write port uses ID 0
+only, and a B response on any other ID is never counted. The plusarg
+``+inject_stray`` switches off only ``a_b_expected``, which flags a B
+response on an ID other than 0 or with no write waiting. The generator
+passes it to every case with stray responses except
+``stray_b_then_gather``.
 
-A stray response is not legal AXI, so ``a_b_expected`` fires on it in a run
-without the plusarg. If you inject one in such a run, switch the assertions
-off for the edge that takes it, as ``stray_b_then_gather`` does with
-``$assertoff`` and ``$asserton``.
+A stray B response is not legal AXI, so ``a_b_expected`` fires on it in a
+run without the plusarg. If you inject one in such a run, switch the
+assertions off for the edge that takes it, as ``stray_b_then_gather`` does
+with ``$assertoff`` and ``$asserton``. No assertion of the read port checker
+looks at stray R beats, because its count of open bursts feeds only
+``c_rd_reset_outstanding``.
 
 =======================  ======================================================
 Case                     Contents

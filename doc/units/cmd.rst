@@ -235,8 +235,11 @@ and holds each until both are present. The write takes effect in the cycle
 in which both are present and the write response channel is free. A read
 takes the register value in the cycle of its address handshake. A read and a
 write accepted in the same cycle therefore see the value from before the
-write. The slave handles one write and one read at a time, so it accepts a
-new address at most every second cycle on each channel.
+write. The counter clear pulses are decoded from the accepted write without
+a register. They depend combinationally on the AXI4-Lite inputs, and a
+counter read accepted in the next cycle returns zero. The slave handles one
+write and one read at a time, so it accepts a new address at most every
+second cycle on each channel.
 
 The ready outputs are low while ``rst_n`` is low and high from the first
 cycle after reset, so an access presented in the cycle in which the
@@ -306,8 +309,7 @@ the next edge. Writing ``ARM`` as zero disarms a pending injection. If the
 scratchpad can only pulse later than the flip, it must ignore the level
 until its pulse has been seen. A write to ``ECC_CORRECTED`` or
 ``ECC_UNCORRECTED`` produces a one-cycle pulse on ``cmd_spad_ecc_clear`` bit
-0 or bit 1 in the cycle in which the write is accepted, so that a read
-accepted in the next cycle returns the cleared count.
+0 or bit 1 in the cycle in which the write is accepted.
 
 Cache counters and injection
 ----------------------------

@@ -42,7 +42,7 @@ module fsh_axi_wr_chk
       .out_of_reset(out_of_reset)
   );
 
-  // Tests that inject stray responses say so, which only switches off a_b_expected
+  // +inject_stray switches off only a_b_expected
   bit allow_stray;
 
   initial allow_stray = $test$plusargs("inject_stray");

@@ -83,7 +83,7 @@ module tb_cmd_hot
     return e;
   endfunction
 
-  // Take jobs, count read beats and clear counters at the clock edge
+  // Take jobs and count read beats at the clock edge
   always @(posedge clk) begin
     if (!rst_n) begin
       current = null;
