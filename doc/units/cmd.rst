@@ -238,8 +238,9 @@ write accepted in the same cycle therefore see the value from before the
 write. The counter clear pulses are decoded from the accepted write without
 a register. They depend combinationally on the AXI4-Lite inputs, and a
 counter read accepted in the next cycle returns zero. The slave handles one
-write and one read at a time, so it accepts a new address at most every
-second cycle on each channel.
+read at a time, so it accepts a read address at most every second cycle. A
+write whose address and data arrive together is accepted in every cycle
+while ``s_axil_bready`` is high.
 
 The ready outputs are low while ``rst_n`` is low and high from the first
 cycle after reset, so an access presented in the cycle in which the
