@@ -280,10 +280,6 @@ follows.
   of a failed beat are meaningless.
 * The ``RING_TAIL`` range check compares bits 15:0 after byte strobes are
   applied. Bits 31:16 are ignored.
-* When a sticky status bit is set by an event and cleared by a write in the
-  same cycle, the event wins. When ``spad_cmd_inject_done`` arrives in the
-  cycle of an ``ECC_INJECT`` write, the write wins, and the same holds for
-  ``hot_cmd_inject_done`` and ``HOT_INJECT``.
 * Descriptor reads go one at a time, because a pin or unpin descriptor must
   stop the next fetch and its kind is known only from its data. Every job
   therefore waits one descriptor read latency after the previous descriptor
