@@ -861,8 +861,12 @@ Case                        Counters and jobs
 ==========================  ====================================================
 
 A copy of the RTL in which a clearing write took effect one cycle late
-failed all three cases on the default build, with a wrong read after the
-clear or a wrong final count for every swept counter.
+failed all three cases on both builds, at the first clear, on the clear
+assertions of ``fsh_cmd_regs_chk``. With Verilator's error limit raised so
+that the runs went on, the sweep's own checks failed as well, with a wrong
+read after the clear or a wrong final count for every swept counter. The
+same copy failed ``make test-cmd`` on both builds and both seeds, on the
+assertions and on the testbench's own check of the clear pulse.
 
 Row burst assertions
 --------------------
@@ -925,7 +929,9 @@ Case                     Contents
 =======================  ======================================================
 
 ``stray_b_then_gather`` runs on the default and small builds in the ci
-share.
+share. With the port checkers of before the drop rule, which counted every B
+response, it failed on both builds at ``a_waiting_max`` on the job's first
+write.
 
 RAM wrappers on the macro models
 --------------------------------
