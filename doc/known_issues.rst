@@ -224,6 +224,15 @@ Tests
        response would be counted. The testbench never sends one, because it
        holds ``AWREADY`` and ``ARREADY`` low while it sends a stray
        response.
+   * - A top-level run with a raised error limit can pass after a failed
+       assertion
+     - ``tb_top`` prints its PASS line from its own checks, and
+       ``dv/top/test.mk`` scores a run by that line and the exit code. At
+       Verilator's default error limit the first failed assertion stops the
+       run, so a run in the suite cannot pass after one. A run started by
+       hand with ``+verilator+error+limit`` raised can print PASS and exit
+       with 0 after failed assertions (for example ``stray_b_then_gather``
+       with the port checkers of before the drop rule).
    * - The mid-traffic reset never lands while the engine is held
      - ``+reset_mid`` fires on an output write, so it cuts off the STOP and
        full-queue checks only while the engine waits for IDLE or the queue
