@@ -147,7 +147,8 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill flat idx_bag issue ow
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill flat idx_bag issue ow \
+                        pool rob_win
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
@@ -165,6 +166,8 @@ LAYOUT_EQUIV_BASE_flat     ?= d8fb126
 LAYOUT_EQUIV_BASE_idx_bag  ?= c7324e4
 LAYOUT_EQUIV_BASE_issue    ?= c7324e4
 LAYOUT_EQUIV_BASE_ow       ?= d4feeea
+LAYOUT_EQUIV_BASE_pool     ?= c7324e4b9bed5f53f7dbe2e6ac4f155d647f9480
+LAYOUT_EQUIV_BASE_rob_win  ?= c7324e4b9bed5f53f7dbe2e6ac4f155d647f9480
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
 LAYOUT_EQUIV_BASES = $(sort $(foreach run,$(LAYOUT_EQUIV_RUNS),$(call layout_equiv_base,$(run))))
