@@ -166,8 +166,8 @@ LAYOUT_EQUIV_BASE_flat     ?= d8fb126
 LAYOUT_EQUIV_BASE_idx_bag  ?= c7324e4
 LAYOUT_EQUIV_BASE_issue    ?= c7324e4
 LAYOUT_EQUIV_BASE_ow       ?= d4feeea
-LAYOUT_EQUIV_BASE_pool     ?= c7324e4b9bed5f53f7dbe2e6ac4f155d647f9480
-LAYOUT_EQUIV_BASE_rob_win  ?= c7324e4b9bed5f53f7dbe2e6ac4f155d647f9480
+LAYOUT_EQUIV_BASE_pool     ?= c7324e4
+LAYOUT_EQUIV_BASE_rob_win  ?= c7324e4
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
 LAYOUT_EQUIV_BASES = $(sort $(foreach run,$(LAYOUT_EQUIV_RUNS),$(call layout_equiv_base,$(run))))
