@@ -191,40 +191,40 @@ Corner cases of the specification
    * - ``c_pool_empty_mean``
      - pool
      - a piece of an empty bag enters the pooling unit in mean mode
-     - ``test-pool``, ``test-top``, ``test-top-directed`` (``empty_bag_mean`` and 1 more)
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``empty_bag_mean``, ``quantized``), ``test-top-grad``
    * - ``c_idx_empty_bag``
      - idx
      - a bag token with no rows and no poison leaves the index fetch
-     - ``test-idx``, ``test-top``, ``test-top-directed`` (``empty_bag_mean`` and 2 more)
+     - ``test-idx``, ``test-top``, ``test-top-directed`` (``empty_bag_mean``, ``ecc_inject`` and 5 more), ``test-top-grad``
    * - ``c_idx_index_eq_rows``
      - idx_row
      - an index equal to the table's row count is range-checked
-     - ``test-idx``, ``test-top-directed`` (``empty_bag_mean``, ``first_error_order``)
+     - ``test-idx``, ``test-top``, ``test-top-directed`` (``empty_bag_mean``, ``first_error_order``), ``test-top-grad``
    * - ``c_idx_index_negative``
      - idx_row
      - a negative index is range-checked
-     - ``test-idx``, ``test-top``
+     - ``test-idx``, ``test-top``, ``test-top-grad``
    * - ``c_rob_err_last_row_after_next``
      - rob
      - the last row of a bag completes with a read error after every row of
        the next bag with rows has completed
-     - ``test-rob``, ``test-top-directed`` (``slverr_last_row`` and 1 more)
+     - ``test-rob``, ``test-top-directed`` (``slverr_last_row``, ``first_error_order``)
    * - ``c_ia_start_f2``
      - ia
      - a sample with F = 2 starts
-     - ``test-ia``, ``test-top``, ``test-top-directed`` (``ecc_clean``, ``starve_d16`` and 8 more)
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``ecc_clean``, ``starve_d16`` and 22 more), ``test-top-grad``
    * - ``c_ia_start_f_not_multiple``
      - ia
      - a sample with F above N and F mod N of 2 or more starts
-     - ``test-ia``, ``test-top``, ``test-top-directed`` (``f_not_multiple_n8`` and 2 more)
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``f_not_multiple_n8``, ``latency_every_f_mid`` and 5 more), ``test-top-grad``
    * - ``c_rd_reset_outstanding``
      - axi_rd
      - ``rst_n`` is asserted while a read burst has not returned its last beat
-     - ``test-top``, ``test-top-directed`` (``reset_mid_traffic``)
+     - ``test-top``, ``test-top-directed`` (``reset_mid_traffic``, ``hot_reset``), ``test-top-grad``
    * - ``c_wr_reset_outstanding``
      - axi_wr
      - ``rst_n`` is asserted while a write burst waits for its response
-     - ``test-top``, ``test-top-directed`` (``reset_mid_traffic``)
+     - ``test-top``, ``test-top-directed`` (``reset_mid_traffic``, ``cq_full_reset`` and 2 more), ``test-top-grad``
    * - ``c_rob_stray``
      - rob
      - an R beat with no burst outstanding is dropped and flagged
@@ -232,7 +232,7 @@ Corner cases of the specification
    * - ``c_ow_stray``
      - ow
      - a B response with no write waiting is dropped and flagged
-     - ``test-ow``, ``test-top-directed`` (``stray_after_reset``, ``reset_mid_traffic`` and 1 more)
+     - ``test-ow``, ``test-top-directed`` (``stray_after_reset``, ``reset_mid_traffic`` and 2 more)
 
 Design review cases
 -------------------
@@ -255,56 +255,56 @@ described under the test groups below.
      - rob_win
      - starvation at F = 2: the bag at the head of the window waits because
        its sample owns no scratchpad slot
-     - ``test-rob``, ``test-rob_gather``, ``test-top``, ``test-top-directed`` (``starve_d16`` and 18 more)
+     - ``test-rob``, ``test-rob_gather``, ``test-top``, ``test-top-directed`` (``starve_d16``, ``back_to_back_tables`` and 41 more), ``test-top-grad``, ``test-measure``
    * - ``c_pool_min_spacing_bf16_d128``
      - pool
      - BF16 at D = 128: a piece enters an accumulator half exactly
        ``FP_ADD_STAGES`` enabled cycles after the previous one
-     - ``test-pool``
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``fp8_all_formats`` and 1 more), ``test-top-grad``, ``test-measure``
    * - ``c_ia_rd_masked``
      - ia
      - F = 2 after reset: a scratchpad read leaves out the features at or
        above F
-     - ``test-ia``, ``test-top``, ``test-top-directed`` (``ecc_clean`` and 18 more)
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``ecc_clean``, ``bf16_d80_unaligned`` and 48 more), ``test-top-grad``, ``test-measure``, ``test-measure-hot``
    * - ``c_ia_start_f_mod_n_1``
      - ia
      - F = 17 at N = 16: a sample with F above N and F mod N = 1 starts, so
        the last diagonal tile is skipped
-     - ``test-ia``, ``test-top``, ``test-top-directed`` (``f_not_multiple_n8`` and 3 more)
+     - ``test-ia``, ``test-top``, ``test-top-directed`` (``f_not_multiple_n8``, ``f_not_multiple_n16`` and 5 more), ``test-top-grad``, ``test-measure-hot``
    * - ``c_ow_reject_behind_b``
      - ow
      - a rejected job ends while writes of an earlier job wait for their
        responses
-     - ``test-ow``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b`` and 1 more)
+     - ``test-ow``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``cycle_stamps`` and 1 more), ``test-top-grad``
    * - ``c_spad_start_next_job``
      - spad
      - the first sample of a job starts behind the last sample of the
        previous job
-     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``cq_full``, ``cycle_stamps`` and 14 more)
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``cq_full`` and 40 more), ``test-top-grad``
    * - ``c_cmd_table_load_overlap``
      - cmd
      - back-to-back jobs: a table array is loaded into one half of the table
        RAM while the job in the other half runs
-     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``back_to_back_tables`` and 13 more)
+     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned`` and 28 more), ``test-top-grad``
    * - ``c_rob_two_ports_done``
      - rob
      - both read ports complete a row in one cycle while the issuer
        allocates and release reads a piece
-     - ``test-rob``, ``test-rob_gather``
+     - ``test-rob``, ``test-rob_gather``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned`` and 12 more), ``test-top-grad``, ``test-measure``
    * - ``c_cmd_cq_reserved``
      - cmd
      - jobs in flight and completion entries together fill the completion
        queue, so no descriptor is fetched
-     - ``test-cmd``, ``test-top-directed`` (``cq_full``)
+     - ``test-cmd``, ``test-top-directed`` (``cq_full``, ``cq_full_reset``)
    * - ``c_idx_offset_decreasing``
      - idx
      - a bag's offsets decrease
-     - ``test-idx``, ``test-top-directed`` (``empty_bag_mean``)
+     - ``test-idx``, ``test-top``, ``test-top-directed`` (``empty_bag_mean``), ``test-top-grad``
    * - ``c_win_final_held``
      - rob_win
      - F = 2, D = 64: the piece that completes a sample is held until the
        earlier samples are written
-     - ``test-rob``, ``test-top``, ``test-top-directed`` (``long_bag_first_d64`` and 18 more)
+     - ``test-rob``, ``test-top``, ``test-top-directed`` (``long_bag_first_d64``, ``desc_err_behind_held_b`` and 37 more), ``test-top-grad``
    * - ``c_win_wait_mean_behind_wsum``
      - rob_win
      - a mean bag waits for a weighted-sum bag to leave the accumulators
@@ -316,7 +316,7 @@ described under the test groups below.
    * - ``c_win_wait_mult_drain``
      - rob_win
      - a weighted-sum bag waits for the mean multiply to drain
-     - ``test-rob``, ``test-top``
+     - ``test-rob``, ``test-top-directed`` (``hot_pin_mixed``)
    * - ``c_win_wait_acc_d_change``
      - rob_win
      - D changes between jobs: a bag waits for accumulators and needs a
@@ -325,25 +325,25 @@ described under the test groups below.
    * - ``c_idx_offset_rd_err``
      - idx
      - an offset read returns SLVERR or DECERR
-     - ``test-idx``, ``test-top-directed`` (``offset_decerr``)
+     - ``test-idx``, ``test-top``, ``test-top-directed`` (``offset_decerr``), ``test-top-grad``
    * - ``c_win_three_beats_bf16_d80``
      - rob_win
      - BF16 at D = 80: a released piece reads three beats
-     - ``test-rob``
+     - ``test-rob``, ``test-top-directed`` (``bf16_d80_unaligned``)
    * - ``c_rob_rd_err_after_later_range``
      - rob
      - a piece with a read error is released after a piece with an index
        range error of the next sample
-     - ``test-rob``, ``test-top-directed`` (``first_error_order``)
+     - ``test-rob``, ``test-top``, ``test-top-directed`` (``first_error_order``), ``test-top-grad``
 
 Formats, modes and errors
 -------------------------
 
 ``cg_pool_format_mode`` samples every piece with rows that enters the
 pooling unit. It has a bin for each of the seven table formats, each of the
-three pooling modes and each of their 21 pairs. The bins ``fp8_e4m3`` and
-``fp8_e5m2`` and their six pairs were added with the FP8 tables, after the
-coverage run recorded below, so no coverage run has counted them yet.
+three pooling modes and each of their 21 pairs. The FP8 bins
+(``fp8_e4m3``, ``fp8_e5m2`` and their six pairs) have a row of their own in
+the table below.
 
 ``cg_cmd_errors`` samples every job end that reaches the command processor
 and has one bin for every error code set in the job's error bits.
@@ -359,33 +359,34 @@ and has one bin for every error code set in the job's error bits.
    * - ``cg_pool_format_mode``
      - pool
      - every format of release 1.0 with every pooling mode
-     - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized``, ``mean_then_weighted`` and 18 more)
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized``, ``mean_then_weighted`` and 49 more), ``test-top-grad``, ``test-measure``, ``test-measure-hot``
    * - ``cg_pool_format_mode``, FP8 bins
      - pool
      - FP8 E4M3 and E5M2 with every pooling mode
      - ``test-pool``, ``test-top``, ``test-top-directed`` (``fp8_specials``,
-       ``fp8_all_formats`` and others). ``test-pool`` also fails unless both
-       FP8 formats reach the unit in every mode.
+       ``fp8_all_formats`` and 8 more), ``test-top-grad``, ``test-measure``.
+       ``test-pool`` also fails unless both FP8 formats reach the unit in
+       every mode.
    * - ``cg_cmd_errors``
      - cmd
      - every error code in a job end
-     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``first_error_order``, ``ecc_inject`` and 4 more)
+     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``first_error_order`` and 12 more), ``test-top-grad``
    * - ``c_idx_offset_out_of_range``
      - idx
      - an offset is negative or at or above 2^32
-     - ``test-idx``
+     - ``test-idx``, ``test-top``, ``test-top-grad``
    * - ``c_idx_index_rd_err``
      - idx_row
      - an index comes from a failed read
-     - ``test-idx``, ``test-top``
+     - ``test-idx``, ``test-top``, ``test-top-grad``
    * - ``c_idx_weight_rd_err``
      - idx_row
      - a weight comes from a failed read
-     - ``test-idx``
+     - ``test-idx``, ``test-top-grad``
    * - ``c_spad_ecc_ue``
      - spad
      - a scratchpad read finds a double-bit error
-     - ``test-spad``, ``test-top-directed`` (``ecc_inject``)
+     - ``test-spad``, ``test-top-directed`` (``ecc_inject``, ``counter_clear_ue``)
 
 Bursts, queues and slots
 ------------------------
@@ -401,42 +402,42 @@ Bursts, queues and slots
    * - ``c_issue_page_split``
      - issue
      - a row that crosses a 4 KB boundary is read as two bursts
-     - ``test-rob``, ``test-top``, ``test-top-directed`` (``bf16_d80_unaligned`` and 11 more)
+     - ``test-rob``, ``test-top``, ``test-top-directed`` (``bf16_d80_unaligned``, ``back_to_back_tables`` and 25 more), ``test-top-grad``, ``test-measure``
    * - ``c_ow_page_split``
      - ow
      - a write burst is cut short at a 4 KB boundary
-     - ``test-ow``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``latency_every_f_n8``)
+     - ``test-ow``, ``test-top``, ``test-top-directed`` (``desc_err_behind_held_b``, ``latency_every_f_n8`` and 5 more), ``test-top-grad``, ``test-measure``, ``test-measure-hot``
    * - ``c_cmd_cq_full``
      - cmd
      - the completion queue holds 16 entries
-     - ``test-cmd``, ``test-top-directed`` (``cq_full``)
+     - ``test-cmd``, ``test-top-directed`` (``cq_full``, ``cq_full_reset``)
    * - ``c_cmd_jobs_max``
      - cmd
      - four jobs are in flight
-     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``cq_full`` and 5 more)
+     - ``test-cmd``, ``test-top``, ``test-top-directed`` (``cq_full``, ``cq_full_reset`` and 13 more), ``test-top-grad``
    * - ``c_ow_b_wait_max``
      - ow
      - 32 write bursts wait for their responses
-     - ``test-ow``, ``test-top-directed`` (``desc_err_behind_held_b``)
+     - ``test-ow``, ``test-top-directed`` (``desc_err_behind_held_b``), ``test-top-grad``
    * - ``c_spad_both_slots_busy``
      - spad
      - a vector is written into one scratchpad slot while the interaction
        array reads the other
-     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned``, ``cq_full`` and 15 more)
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned`` and 46 more), ``test-top-grad``, ``test-measure``, ``test-measure-hot``
    * - ``c_flat_both_slots_busy``
      - flat
      - both output buffer slots hold a sample
-     - ``test-flat``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned``, ``cq_full`` and 17 more)
+     - ``test-flat``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned`` and 46 more), ``test-top-grad``, ``test-measure``
    * - ``c_spad_gate_held_flat``
      - spad
      - the write that completes a sample is held because no output buffer
        slot is free
-     - ``test-spad``, ``test-top``, ``test-top-directed`` (``cycle_stamps``, ``desc_err_behind_held_b``, ``ecc_inject`` and 11 more)
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``cycle_stamps``, ``desc_err_behind_held_b`` and 38 more), ``test-top-grad``
    * - ``c_spad_gate_held_ia``
      - spad
      - the write that completes a sample is held because the sequencer is
        still busy
-     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned``, ``cycle_stamps`` and 12 more)
+     - ``test-spad``, ``test-top``, ``test-top-directed`` (``back_to_back_tables``, ``bf16_d80_unaligned`` and 38 more), ``test-top-grad``, ``test-measure``
 
 Interleaving in the pooling adders
 ----------------------------------
@@ -456,15 +457,15 @@ pieces are in the adder loop at once, among pieces of one D class.
    * - ``c_pool_interleave_d64``
      - pool
      - D up to 64: pieces of four bags in the loop
-     - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized`` and 5 more)
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``quantized``, ``back_to_back_tables`` and 14 more), ``test-top-grad``, ``test-measure-hot``
    * - ``c_pool_interleave_d128``
      - pool
      - D from 80 to 128: pieces of two bags in the loop
-     - ``test-pool``
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``long_bag_first_d128``, ``back_to_back_tables`` and 6 more), ``test-top-grad``, ``test-measure``
    * - ``c_pool_interleave_d256``
      - pool
      - D above 128: three or more pieces of one bag in the loop
-     - ``test-pool``
+     - ``test-pool``, ``test-top``, ``test-top-directed`` (``d256_then_d64``, ``d64_then_d256`` and 8 more), ``test-top-grad``, ``test-measure``
 
 Dequantizer lanes
 -----------------
@@ -1928,11 +1929,12 @@ Measured coverage
 
 The figures below come from the coverage stage of a clean ``.ci/run``
 (``make coverage-clean test COVERAGE=1`` and ``make coverage-report``) on
-the sources with the backward scatter-add, on 209 run files: every unit
-test group, ``test-macros``, the ``test-top``, ``test-top-directed`` and
-``test-top-grad`` runs on all three builds and the measurements. Every one
-of the 143 cover points and covergroup bins was hit. The package
-functions, reported only, had 54 of 70 lines (77.1%) and 9 of 18 branches
+the RTL of commit ``3ed5efa``. The report merged 217 run files: 90 from the
+unit test groups and ``test-macros``, 12 from ``test-top``, 75 from the ci
+share of ``test-top-directed`` and 35 from that of ``test-top-grad`` on the
+three builds, and 5 from ``test-measure`` and ``test-measure-hot``. Every
+one of the 143 cover points and covergroup bins was hit. The package
+functions, reported only, had 54 of 71 lines (76.1%) and 10 of 20 branches
 (50.0%).
 
 .. list-table::
@@ -1943,7 +1945,7 @@ functions, reported only, had 54 of 70 lines (77.1%) and 9 of 18 branches
      - Lines
      - Branches
    * - cmd
-     - 494 of 494 (100%)
+     - 488 of 488 (100%)
      - 227 of 227 (100%)
    * - idx
      - 699 of 699 (100%)
@@ -1985,7 +1987,7 @@ functions, reported only, had 54 of 70 lines (77.1%) and 9 of 18 branches
      - 158 of 158 (100%)
      - 84 of 84 (100%)
    * - total
-     - 4,517 of 4,521 (99.9%)
+     - 4,511 of 4,515 (99.9%)
      - 1,995 of 2,000 (99.8%)
 
 The six missed points of ``fsh_grad`` are the saturation of a counter and
@@ -1994,14 +1996,13 @@ to, and the body of a pipeline loop of the flush engine that is empty at
 its present depth of one stage. The three missed points of ``fsh_hot``
 are the saturation of a cache counter, which no test counts up to, and the
 default item of the fill engine's entry state register, which holds only
-listed states. The two direct read-select arms of the RAM wrapper
-(``DIRECT_SELECT``), missed in earlier runs, are now reached by
-``test-macros``. None of these points is excluded. The exclusions remove
-27 points. The totals without them were last taken
-before the pooling and multiplier changes (99.4% of the lines and 99.3% of
-the branches, lowest unit ``flat`` with 94.6% of its lines). ``fsh_top``
-has no points of its own, and the packages are reported only, as described
-above.
+listed states. None of these points is excluded. ``fsh_top`` has no points
+of its own, and the packages are reported only, as described above.
+
+The exclusions remove 27 points. Without them (``make coverage-report``
+with an empty ``COV_EXCLUSIONS`` file), the same run files give 4,514 of
+4,532 lines (99.6%) and 1,999 of 2,010 branches (99.5%), and the lowest
+unit is ``flat`` with 158 of 167 lines (94.6%).
 
 Cost of coverage
 ----------------
@@ -2010,12 +2011,13 @@ A coverage build costs more CPU time than a plain one. ``make test-ia``
 took 203 s of CPU time plain and 273 s with ``COVERAGE=1`` (three testbench
 builds and their runs). The run-once code of every Verilator build
 (constructors, initial blocks and the coverage point tables) is compiled at
-``-O0``. Before that, the coverage build of the small ``tb_top`` took
-1,415 s of CPU time, and those of the default and mid builds were stopped
-after more than 5,700 s and 2,100 s. Since then the coverage build of the
-default ``tb_top`` took 325 s against 209 s plain, and the coverage build of
-the small one 246 s. These figures were taken on a shared, loaded machine, so
-they compare with each other but not with another machine.
+``-O0``. The coverage build of the default ``tb_top`` took 325 s of CPU
+time against 209 s plain, and the coverage build of the small one 246 s.
+Before the run-once code was compiled at ``-O0``, the coverage build of the
+small ``tb_top`` took 1,415 s, and those of the default and mid builds were
+stopped after more than 5,700 s and 2,100 s. These figures were taken on a
+shared, loaded machine, so they compare with each other but not with
+another machine.
 
 CPU time of the top-level groups
 --------------------------------
@@ -2072,10 +2074,10 @@ total                   1,583       1,348
 Only ``test-top-directed`` changed its runs. The other differences come
 from the generator's start and from the load of the machine.
 
-At full size (``TEST_SIZE=full``), ``make test-top-directed`` passed all 91
-runs that it then had in 288 s of CPU time, on builds made by
-``make test-top``. It now has 99, and the eight added runs (the counter
-clear and stray response cases) also run in the ci share.
+At full size (``TEST_SIZE=full``), ``make test-top-directed`` has 99 runs.
+On builds made by ``make test-top``, the 91 of them other than the eight
+counter clear and stray response runs passed in 288 s of CPU time. Those
+eight also run in the ci share.
 
 Every ``tb_top`` build, the one on the macro models included, also gets the
 two build options of the unit tests (``TOP_VLT`` in ``dv/top/test.mk``):
