@@ -61,8 +61,8 @@ the row's earlier writes. Its closure has not been done: its throughput
 target is not measured, the gradient unit is not synthesized or laid out,
 no formal proof or mutant row covers it, and of the units it changed only
 the command processor, the issuer and the output writer are synthesized
-again, and the index fetch's walk and row stages and the reorder buffer's
-read port are not laid out again.
+again, and the index fetch's walk stage and the reorder buffer's read port
+are not laid out again.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
@@ -262,18 +262,19 @@ runs that were resumed after interruptions. In the last column, current
 means that the run was laid out on the present RTL of its design with the
 present constraints. The runs marked before the output hold budget were laid
 out with a minimum output delay of +50 ps, which asks no hold of an output,
-so their hold figures do not cover their outputs. The current runs were laid
-out from the sources of the commit that gave every output its negative
-minimum delay, or, for `cmd`, of the commit that moved the counter clears to
-the write decode. The package changed after both only in the text of four
-helper functions (`fmt_quantized` and `fmt_fp8` compare for equality in
-place of `inside`, `hot_set_fold` folds into a local variable, and
-`err_first` picks with an `if` in place of a conditional), so that Icarus
-compiles it for the netlist checks. `make layout-equiv` proves the RTL of
-`deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`, `idx_bag` and
-`issue` unchanged since the commit each was laid out from. `cmd`,
-`rob_bagq` and `idx_off` use none of the four functions, and `pool` and
-`rob_win` use them and have no proof. The runs
+so their hold figures do not cover their outputs. Of the current runs,
+`rob_bagq`, `idx_row` and `ow` were laid out from the present sources. The
+others were laid out from the sources of the commit that gave every output
+its negative minimum delay, or, for `cmd`, of the commit that moved the
+counter clears to the write decode. The package changed after both only in
+the text of four helper functions (`fmt_quantized` and `fmt_fp8` compare
+for equality in place of `inside`, `hot_set_fold` folds into a local
+variable, and `err_first` picks with an `if` in place of a conditional), so
+that Icarus compiles it for the netlist checks. `make layout-equiv` proves
+the RTL of `deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`,
+`idx_bag`, `issue`, `ia`, `pool` and `rob_win` unchanged since the commit
+each was laid out from, and `cmd` and `idx_off` use none of the four
+functions. The runs
 marked proved unchanged were laid out on earlier sources, and
 `make layout-equiv` proves their RTL unchanged since the commit they were
 laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
@@ -315,15 +316,15 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 | `fp32_add` | `fsh_fp32_add` | none | 2,432 | 0 | 305.8 | 1163.2 | 96.6 | 1622.9 | 19.6 | 0 | 0 | 5 | current |
 | `fp32_mul` | `fsh_fp32_mul` | none | 4,879 | 0 | 588.8 | 499.5 | 98.1 | 1310.0 | 19.6 | 0 | 0 | 8 | current |
 | `idx_bag` | `fsh_idx_bag` | none | 3,041 | 0 | 392.3 | 795.8 | 36.7 | 1187.2 | 21.1 | 0 | 0 | 11 | current |
-| `rob_bagq` | `fsh_rob_bagq` | none | 3,436 | 4 | 1594.6 | 727.0 | 39.8 | 744.5 | 17.9 | 0 | 0 | 12 | current |
+| `rob_bagq` | `fsh_rob_bagq` | none | 3,436 | 4 | 1594.6 | 727.0 | 39.8 | 744.5 | 17.9 | 0 | 0 | 9 | current |
 | `issue` | `fsh_issue` | default build | 11,396 | 0 | 1560.7 | 1058.5 | 44.9 | 1656.8 | 17.4 | 0 | 0 | 23 | current |
-| `idx_row` | `fsh_idx_row` | none | 11,561 | 2 | 2205.4 | 589.6 | 30.8 | 741.0 | 35.5 | 0 | 0 | 81 | before the backward scatter-add, before the output hold budget |
+| `idx_row` | `fsh_idx_row` | none | 11,209 | 2 | 2181.0 | 698.7 | 50.6 | 724.9 | 23.1 | 0 | 0 | 23 | current |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 27.7 | 0 | 0 | 39 | current |
 | `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | before the backward scatter-add, before the output hold budget |
 | `idx_off` | `fsh_idx_off` | none | 20,615 | 10 | 5710.5 | 665.1 | 31.4 | 741.6 | 12.5 | 0 | 0 | 53 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current, before the output hold budget |
 | `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged, before the output hold budget |
-| `ow` | `fsh_ow` | default build | 37,512 | 0 | 5217.1 | 832.1 | 54.2 | 1418.4 | 18.2 | 0 | 0 | 47 | current |
+| `ow` | `fsh_ow` | default build | 37,512 | 0 | 5217.1 | 832.1 | 54.2 | 1418.4 | 18.2 | 0 | 0 | 58 | current |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 34,203 | 0 | 4897.4 | 1165.1 | 39.8 | 1602.4 | 19.4 | 0 | 0 | 54 | current |
 | `deq` | `fsh_deq` | LANES 2 | 15,343 | 0 | 1942.0 | 933.1 | 39.2 | 1517.4 | 17.8 | 0 | 0 | 33 | current |
 | `pool` | `fsh_pool` | LANES 2 | 22,047 | 0 | 2900.3 | 244.2 | 49.8 | 1167.0 | 21.7 | 0 | 0 | 47 | current |
@@ -364,12 +365,14 @@ fails to build, because the index unit connects the unpacked arrays
 are instantiated with parameters. A second
 reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
+The checks below ran on the `rob_bagq` and `ow` runs of the table above.
+
 | Check | Netlist | Result | Make target |
 |---|---|---|---|
 | reset from X | `fsh_rob_bagq`, final layout with the RAM wrappers' reset and falling-edge write stage | PASS, both controls known in reset and for 8 cycles after it | `make gate-reset` |
 | reset from X | `fsh_ow`, final layout | PASS, every control output known in reset and for 8 cycles after it | `make gate-reset GATE_RUN=ow` |
-| first top-level job | `fsh_ow`, final layout | PASS, 1 of 1 jobs bit-exact, job complete at cycle 318 | `make gate-top GATE_RUN=ow` |
-| first top-level job | `fsh_rob_bagq`, the same layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 324 | `make gate-top` |
+| first top-level job | `fsh_ow`, final layout | PASS, 1 of 1 jobs bit-exact, job complete at cycle 392 | `make gate-top GATE_RUN=ow` |
+| first top-level job | `fsh_rob_bagq`, the same layout, with the `fakeregfile_128x64` model | PASS, 1 of 1 jobs bit-exact, job complete at cycle 394 | `make gate-top` |
 
 #### Targets
 
@@ -438,21 +441,17 @@ used the other cores, passed all seven stages in 2,408 s (40 minutes), with
 984 s, mutants-equiv 919 s, elab 82 s, lint 71 s and coverage 6 s. That is
 141 s of CPU time more than the two-core run below, which was not repeated.
 
-CI fits in an hour on two cores. A clean run of `.ci/run` with an empty
-HOME on the sources with the backward scatter-add, pinned to two cores with
-`taskset` (so `nproc` gives 2 and the script takes the job counts of a
-two-core machine), while layout runs used other cores of the machine,
-passed all seven stages in 3,181 s (53 minutes), with 5,841 s of CPU time
-in the stages: test 2,481 s, mutants 1,333 s, formal 1,068 s,
-mutants-equiv 806 s, elab 81 s, lint 67 s and coverage 5 s. The test chain
-ended at 2,372 s and the mutant stage at 2,536 s, and the chain of lint,
-elab, formal and mutants-equiv ended last. A clean run of the same sources
-on all eight cores, while a layout and a regression shared them, passed in
-1,974 s (33 minutes) with 5,995 s of CPU time in the stages. On the sources
-with the cache, before the backward scatter-add, the two-core run took
-2,869 s (48 minutes) with 5,464 s of CPU time, and `make test-full` passed
-all 20 test groups of that time at full size, with all 91 directed runs, in
-2,602 s of CPU time without coverage.
+CI takes about an hour on two cores. A clean run of `.ci/run` with an
+empty HOME on the present RTL, pinned to two cores with `taskset` (so
+`nproc` gives 2 and the script takes the job counts of a two-core machine),
+while two layout runs and other builds used the rest of the machine, passed
+all seven stages in 3,634 s (61 minutes), with 6,449 s of CPU time in the
+stages: test 2,834 s, mutants 1,408 s, formal 1,194 s, mutants-equiv 840 s,
+elab 90 s, lint 77 s and coverage 6 s. The test chain ended at 2,759 s and
+the mutant stage at 2,843 s, and the chain of lint, elab, formal and
+mutants-equiv ended last. On the sources with the cache, before the backward
+scatter-add, `make test-full` passed all 20 test groups of that time at full
+size, with all 91 directed runs, in 2,602 s of CPU time without coverage.
 
 | Target | What it does |
 |---|---|
