@@ -233,6 +233,11 @@ Tests
        hand with ``+verilator+error+limit`` raised can print PASS and exit
        with 0 after failed assertions (for example ``stray_b_then_gather``
        with the port checkers of before the drop rule).
+   * - The counter clear sweep does not run on the mid build
+     - ``counter_clear``, ``counter_clear_ue`` and ``counter_clear_parity``
+       run on the default and small builds, and no random case aims a
+       clearing write at a counter that steps. The mid build shares the
+       command processor's register file with the other builds.
    * - The mid-traffic reset never lands while the engine is held
      - ``+reset_mid`` fires on an output write, so it cuts off the STOP and
        full-queue checks only while the engine waits for IDLE or the queue
@@ -459,14 +464,15 @@ closure still lacks.
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the
        512-entry row table, limits how far the index fetch runs ahead.
-   * - The bit-exact share with pin jobs rests on eight seeds
-     - ``make regress REGRESS_SEEDS=401-408`` gave 832 of 832 jobs bit-exact
-       on the sources with the cache, with the row table at 256 and at 512
-       entries. Seven of the eight seeds drew pin and
-       unpin jobs, 32 on each build. The mid build's only directed cache
-       case is ``hot_ue_wide``, so its pin and unpin jobs come mostly from
-       random cases. Random seeds that check ``STOP``, fill the completion
-       queue or flip scratchpad bits get no pin jobs.
+   * - The bit-exact share with pin jobs rests on few random pin jobs
+     - ``make regress REGRESS_SEEDS=437-444`` on the present RTL drew 26
+       random pin and unpin jobs on all three builds, from seeds 438 and 442
+       on the default and small builds and 439 on the mid build, against 100
+       in the directed cases. ``make regress REGRESS_SEEDS=401-408`` on the
+       sources with the cache drew 96 (32 on each build). The mid build's only
+       directed cache case is ``hot_ue_wide``, so its pin and unpin jobs come
+       mostly from random cases. Random seeds that check ``STOP``, fill the
+       completion queue or flip scratchpad bits get no pin jobs.
    * - The gather figure rests on one testbench seed
      - The read port models, the register accesses and the completion
        polls of ``tb_top`` draw from one random stream, so a change of the
