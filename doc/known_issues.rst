@@ -236,8 +236,7 @@ Tests
    * - The counter clear sweep does not run on the mid build
      - ``counter_clear``, ``counter_clear_ue`` and ``counter_clear_parity``
        run on the default and small builds, and no random case aims a
-       clearing write at a counter that steps. The mid build shares the
-       command processor's register file with the other builds.
+       clearing write at a counter that steps.
    * - The mid-traffic reset never lands while the engine is held
      - ``+reset_mid`` fires on an output write, so it cuts off the STOP and
        full-queue checks only while the engine waits for IDLE or the queue
