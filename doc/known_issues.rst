@@ -45,20 +45,20 @@ Timing and sign-off
    * - Hold slack at the fast corner is thin
      - Hold is repaired with a 20 ps margin, and the detailed route takes
        some of it back. Of the runs with the output hold budget, ``cmd``
-       ends at 9.2 ps, at its output ``cmd_hot_job[33]``, ``idx_off`` at
-       12.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
+       ends at 9.2 ps, at its output ``cmd_hot_job[33]``, ``idx_walk`` at
+       12.1 ps, ``idx_off`` at 12.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
        ``issue`` at 17.4 ps, ``deq`` at 17.8 ps, ``rob_bagq`` at 17.9 ps,
        ``ow`` at 18.2 ps, ``ia`` at 19.4 ps, ``fp32_add`` and ``fp32_mul``
-       at 19.6 ps, ``idx_bag`` at 21.1 ps, ``pool`` at 21.7 ps, ``idx_row``
+       at 19.6 ps, ``idx_bag`` at 21.1 ps, ``flat`` at 21.3 ps, ``pool`` at 21.7 ps, ``idx_row``
        at 23.1 ps and ``rob_win`` at 27.7 ps of fast-corner hold.
        Only the worst endpoint of ``cmd`` was read. The runs before the
-       output hold budget ended between 18.5 and 50.7 ps, but without a hold
+       output hold budget ended between 21.3 and 36.7 ps, but without a hold
        requirement at their outputs. A larger run can lose more.
    * - Not every layout is redone with the output hold budget
      - Every output now has a minimum delay of -50 ps, so a run's hold
-       figures cover its outputs. Of the 22 runs of ``make pnr``, 15 pass
-       with it (the README's Layout section). ``idx_walk``, ``idx_list``,
-       ``flat``, ``rob_rport`` and ``spad`` have no run with it. The first
+       figures cover its outputs. Of the 22 runs of ``make pnr``, 17 pass
+       with it (the README's Layout section). ``idx_list``, ``rob_rport``
+       and ``spad`` have no run with it. The first
        run of ``spad`` with it was stopped by the out-of-memory killer at
        10.0 GB in detailed routing while three other runs shared the
        machine. ``hot_tags`` and
@@ -437,8 +437,9 @@ closure still lacks.
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
-     - ``hot_lookup``, ``hot_fill``, ``idx_bag``, ``idx_off``, ``issue``,
-       ``rob_win``, ``ow`` and ``cmd`` have layouts on the present sources.
+     - ``hot_lookup``, ``hot_fill``, ``idx_bag``, ``idx_off``, ``idx_walk``,
+       ``idx_row``, ``issue``, ``rob_win``, ``ow`` and ``cmd`` have layouts
+       on the present sources.
        The data store missed in all of its runs. With 72
        ``fakeram7_256x32`` macros its first run failed detailed placement of
        a repair buffer between two macros, its second run with wider halos
@@ -516,10 +517,9 @@ items below stand.
        processor, the issuer and the output writer meet setup after
        synthesis with the backward job's changes, but the index fetch, the
        reorder buffer and the cache are not synthesized again. The command
-       processor, the issuer, the output writer and the index fetch's bag,
-       offset and row stages are laid out again with the change, and the
-       index fetch's walk stage and the reorder buffer's read port predate
-       it. The
+       processor, the issuer, the output writer and the index fetch's
+       stages are laid out again with the change, and the reorder buffer's
+       read port predates it. The
        index fetch's table-major walk puts one more mux level before the
        ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit

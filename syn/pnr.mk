@@ -147,7 +147,7 @@ pnr-run-%:
 # Layout equivalence. A run whose design is proved unchanged since the
 # commit it was laid out from keeps its layout figures. A run is proved
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
-LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill flat idx_bag issue \
+LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill idx_bag issue \
                         pool rob_win
 LAYOUT_EQUIV_BASE    ?= 2ad90bc
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
@@ -161,7 +161,6 @@ LAYOUT_EQUIV_BASE_ia       ?= c7324e4
 LAYOUT_EQUIV_BASE_deq      ?= c7324e4
 LAYOUT_EQUIV_BASE_hot_lookup ?= c7324e4
 LAYOUT_EQUIV_BASE_hot_fill ?= c7324e4
-LAYOUT_EQUIV_BASE_flat     ?= d8fb126
 LAYOUT_EQUIV_BASE_idx_bag  ?= c7324e4
 LAYOUT_EQUIV_BASE_issue    ?= c7324e4
 LAYOUT_EQUIV_BASE_pool     ?= c7324e4

@@ -61,8 +61,7 @@ the row's earlier writes. Its closure has not been done: its throughput
 target is not measured, the gradient unit is not synthesized or laid out,
 no formal proof or mutant row covers it, and of the units it changed only
 the command processor, the issuer and the output writer are synthesized
-again, and the index fetch's walk stage and the reorder buffer's read port
-are not laid out again.
+again, and the reorder buffer's read port is not laid out again.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
@@ -263,7 +262,8 @@ means that the run was laid out on the present RTL of its design with the
 present constraints. The runs marked before the output hold budget were laid
 out with a minimum output delay of +50 ps, which asks no hold of an output,
 so their hold figures do not cover their outputs. Of the current runs,
-`rob_bagq`, `idx_row` and `ow` were laid out from the present sources. The
+`rob_bagq`, `idx_row`, `ow`, `idx_walk` and `flat` were laid out from the
+present sources. The
 others were laid out from the sources of the commit that gave every output
 its negative minimum delay, or, for `cmd`, of the commit that moved the
 counter clears to the write decode. The package changed after both only in
@@ -274,10 +274,7 @@ that Icarus compiles it for the netlist checks. `make layout-equiv` proves
 the RTL of `deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`,
 `idx_bag`, `issue`, `ia`, `pool` and `rob_win` unchanged since the commit
 each was laid out from, and `cmd` and `idx_off` use none of the four
-functions. The runs
-marked proved unchanged were laid out on earlier sources, and
-`make layout-equiv` proves their RTL unchanged since the commit they were
-laid out from (`LAYOUT_EQUIV_BASE_<run>` in `syn/pnr.mk`). The runs marked
+functions. The runs marked
 before the cache, before the 512-entry row table, before the poison flags
 or before the backward scatter-add were laid out on sources that the pinned
 hot-row cache, the enlarged row table, the scratchpad's poison flags for a
@@ -320,10 +317,10 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 | `issue` | `fsh_issue` | default build | 11,396 | 0 | 1560.7 | 1058.5 | 44.9 | 1656.8 | 17.4 | 0 | 0 | 23 | current |
 | `idx_row` | `fsh_idx_row` | none | 11,209 | 2 | 2181.0 | 698.7 | 50.6 | 724.9 | 23.1 | 0 | 0 | 23 | current |
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 27.7 | 0 | 0 | 39 | current |
-| `idx_walk` | `fsh_idx_walk` | none | 18,149 | 4 | 3498.7 | 340.2 | 34.4 | 661.6 | 25.0 | 0 | 0 | 61 | before the backward scatter-add, before the output hold budget |
+| `idx_walk` | `fsh_idx_walk` | none | 18,330 | 4 | 3512.4 | 230.8 | 36.9 | 701.3 | 12.1 | 0 | 0 | 29 | current |
 | `idx_off` | `fsh_idx_off` | none | 20,615 | 10 | 5710.5 | 665.1 | 31.4 | 741.6 | 12.5 | 0 | 0 | 53 | current |
 | `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current, before the output hold budget |
-| `flat` | `fsh_flat` | default build | 28,910 | 32 | 15462.8 | 426.1 | 45.8 | 543.2 | 35.8 | 0 | 0 | 120 | earlier, proved unchanged, before the output hold budget |
+| `flat` | `fsh_flat` | default build | 29,797 | 32 | 15509.7 | 522.7 | 62.9 | 597.8 | 21.3 | 0 | 0 | 59 | current |
 | `ow` | `fsh_ow` | default build | 37,512 | 0 | 5217.1 | 832.1 | 54.2 | 1418.4 | 18.2 | 0 | 0 | 58 | current |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 34,203 | 0 | 4897.4 | 1165.1 | 39.8 | 1602.4 | 19.4 | 0 | 0 | 54 | current |
 | `deq` | `fsh_deq` | LANES 2 | 15,343 | 0 | 1942.0 | 933.1 | 39.2 | 1517.4 | 17.8 | 0 | 0 | 33 | current |
