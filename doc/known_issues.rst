@@ -40,8 +40,8 @@ Timing and sign-off
        buffers with the pins driven straight from the user's flops, and
        ``rob_rport`` took 143 buffers, where it had needed 14,602 before its
        write copies. The copies leave half a period for the logic in front
-       of a single-port wrapper, which sets the worst path of ``fsh_spad`` after synthesis
-       (297.2 ps of slack at the slow corner, ``make synth-fsh_spad``).
+       of a single-port wrapper. ``fsh_spad`` has 342.5 ps of slack at the
+       slow corner after synthesis (``make synth-fsh_spad``).
    * - Hold slack at the fast corner is thin
      - Hold is repaired with a 20 ps margin, and the detailed route takes
        some of it back. Of the runs with the output hold budget, ``cmd``
@@ -93,7 +93,7 @@ Timing and sign-off
        peaked at 22.4 and 22.8 GB on a 24 GB machine and left 12,597 and
        14,303 violations. A reduced layout does not carry the load and wire
        length of the full-width read and write buses, which synthesis times
-       at full size (+297.2 ps, ``make synth-fsh_spad``). Smaller D_MAX and
+       at full size (+342.5 ps, ``make synth-fsh_spad``). Smaller D_MAX and
        F_MAX alone would put the RAMs under 4,096 bits, so they become flops.
        Every one of these runs tiled the banks from ``fakeram7_256x32``
        only. The banks now take ``fakeram7_256x256`` columns, which gives 8
@@ -139,13 +139,12 @@ Timing and sign-off
        and the tables are reduced. F up to 6 is checked for the release
        order only by simulation.
    * - The release-order proof is the longest formal job
-     - Its 24 induction tasks took 2,149 s of wall time in the two-core CI
-       run (``make formal``, one task at a time), longer than the other
-       proofs together, and the chain that holds it ends last, at 2,869 s
-       of the 3,600 s allowed. Other solvers, smtbmc options and a further
-       simplified model gave no saving beyond the spread between runs, so
-       the proof is unchanged, and a slower two-core machine has about 12
-       minutes of margin.
+     - Its 24 induction tasks took 2,245 s of wall time in the two-core CI
+       run of the present RTL (``make formal``, one task at a time), longer
+       than the other proofs together. The formal stage ended at 2,935 s and
+       the whole run at 3,634 s, inside the two hours that CI allows. Other
+       solvers, smtbmc options and a further simplified model gave no saving
+       beyond the spread between runs, so the proof is unchanged.
    * - Each formal property is written twice
      - The bookkeeping of every formal checker is kept once, and each
        property stands in it as an immediate assertion for SymbiYosys and as

@@ -9,7 +9,7 @@ PNR_CORES  ?= 4
 # apart from edits made while it runs.
 PNR_SOURCE ?= $(CURDIR)
 
-# Layout runs, one at a time, smallest first
+# Layout runs, one at a time, in this order
 PNR_RUNS ?= fp32_add rob_bagq idx_bag fp32_mul issue idx_row rob_win idx_off \
             idx_walk flat idx_list rob_rport ow ia cmd deq pool spad \
             hot_lookup hot_fill hot_tags hot_data
@@ -149,22 +149,10 @@ pnr-run-%:
 # against its own LAYOUT_EQUIV_BASE_<run>, else against LAYOUT_EQUIV_BASE.
 LAYOUT_EQUIV_RUNS    ?= fp32_add fp32_mul ia deq hot_lookup hot_fill idx_bag issue \
                         pool rob_win
-LAYOUT_EQUIV_BASE    ?= 2ad90bc
+LAYOUT_EQUIV_BASE    ?= c7324e4
 LAYOUT_EQUIV_WORK     = $(abspath $(BUILD))/layout-equiv
 LAYOUT_EQUIV_JOBS    ?= 2
 LAYOUT_EQUIV_TIMEOUT ?= 1800
-
-# Commits each run was laid out from, or that recorded its figures
-LAYOUT_EQUIV_BASE_fp32_add ?= c7324e4
-LAYOUT_EQUIV_BASE_fp32_mul ?= c7324e4
-LAYOUT_EQUIV_BASE_ia       ?= c7324e4
-LAYOUT_EQUIV_BASE_deq      ?= c7324e4
-LAYOUT_EQUIV_BASE_hot_lookup ?= c7324e4
-LAYOUT_EQUIV_BASE_hot_fill ?= c7324e4
-LAYOUT_EQUIV_BASE_idx_bag  ?= c7324e4
-LAYOUT_EQUIV_BASE_issue    ?= c7324e4
-LAYOUT_EQUIV_BASE_pool     ?= c7324e4
-LAYOUT_EQUIV_BASE_rob_win  ?= c7324e4
 
 layout_equiv_base  = $(or $(LAYOUT_EQUIV_BASE_$(1)),$(LAYOUT_EQUIV_BASE))
 LAYOUT_EQUIV_BASES = $(sort $(foreach run,$(LAYOUT_EQUIV_RUNS),$(call layout_equiv_base,$(run))))

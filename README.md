@@ -215,15 +215,17 @@ minimum output delay of -50 ps), so both sides of a unit boundary assume the
 same 50 ps and a run's hold figures cover its outputs. `make test-sdc`,
 which `make pnr-check` runs first, checks these budgets as a layout run
 reads them and needs OpenSTA (`sta`). Layout
-runs set `FSH_LAYOUT`, which keeps the reset recovery and removal checks that
-synthesis cuts and refers the port delays to the clock tree, as the comments
+runs set `FSH_LAYOUT`, which keeps the setup and recovery checks from the
+reset that synthesis cuts and refers the port delays to the clock tree, as the comments
 in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
 (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because the detailed route takes
 back a few picoseconds of it and the RAM macros ask 50 ps of hold at both
 corners. The repair after clock tree synthesis runs from a hook
 (`syn/cts_hold.tcl`) that lets inserted buffers reach 50% of the instances
-instead of the stock 20%, because `flat`, with 32 macros, needed 6,625 hold
-buffers.
+instead of the stock 20%, because a macro pin driven straight from a
+rising-edge flop can need a hold buffer per pin (`flat` took 6,625 before its
+RAM wrappers drove the pins from falling-edge copies), and the cache's data
+banks drive theirs that way.
 
 The whole block is far too large to lay out on one machine, because
 60,000 cells take 18 GB to route and the interaction array alone holds 256
@@ -335,8 +337,8 @@ The `fp32_add` run gives the same figures with the
 hold margin as without it, because its hold slack exceeds the margin
 before any repair. In the runs with `fsh_ram_1r1w` macros the worst
 slow-corner setup path now runs from the wrapper's write-valid flop into
-the enables of the falling-edge write copies, in half a period (723.3 ps of
-slack in `rob_bagq`, where the worst was 1395.0 ps before).
+the falling-edge write copies, in half a period (727.0 ps of slack in
+`rob_bagq`, at `tile_wr_data_s1n[40]`).
 
 #### Netlist checks
 
@@ -355,8 +357,8 @@ needs a top-level build of the same parameters for `make gate-top`. A
 netlist keeps no module parameters, unpacked array ports or internal nets, so
 `make gate-top` builds only for a unit that `fsh_top` instantiates without
 parameters, with packed ports and without a checker that reads its inside
-(`ow` and `rob_bagq`; it fails to build for `cmd`, `flat`, `idx_off` and
-`idx_walk`). No run that holds cache logic allows it. `make gate-top GATE_RUN=idx_row`
+(`ow` and `rob_bagq`). It fails to build for `cmd`, `flat`, `idx_off` and
+`idx_walk` on their earlier layouts. No run that holds cache logic allows it. `make gate-top GATE_RUN=idx_row`
 fails to build, because the index unit connects the unpacked arrays
 `job_dense_addr` and `job_hot_lookup` to the row stage, and the cache's parts
 are instantiated with parameters. A second
@@ -375,13 +377,13 @@ The checks below ran on the `rob_bagq` and `ow` runs of the table above.
 
 | Target | What it does |
 |---|---|
-| `make pnr` | every run, smallest first, then `make pnr-check` and `make gate` |
+| `make pnr` | every run in the order of `PNR_RUNS`, then `make pnr-check` and `make gate` |
 | `make pnr-run-<run>` | one run from synthesis to the final report, then its check |
 | `make pnr-synth-<run>` | synthesis of one run only, to size it |
-| `make test-sdc` | the port delays of `syn/constraints.sdc` as OpenSTA reads them in a layout run, and a hold violation at an output of two ASAP7 cells at the fast corner, which shows that the constraints check hold at outputs; it reads the ASAP7 libraries in `FLOW_HOME`, so it runs with `make pnr-check` and not in CI |
+| `make test-sdc` | the port delays of `syn/constraints.sdc` as OpenSTA reads them in a layout run, and a hold violation at an output of two ASAP7 cells at the fast corner, which shows that the constraints check hold at outputs. It reads the ASAP7 libraries in `FLOW_HOME`, so it runs with `make pnr-check` and not in CI. |
 | `make pnr-check` | runs `make test-sdc`, then reads the reports of every run and fails on an unrouted net, a router DRC violation, a negative setup or hold slack at either corner, a missing report or a line it cannot parse |
 | `make gate` | `make gate-reset` and `make gate-top` on one run |
-| `make layout-equiv` | eqy proofs that the RTL of each run laid out on earlier sources (`LAYOUT_EQUIV_RUNS`) is unchanged since the commit it was laid out from or that recorded its figures (`LAYOUT_EQUIV_BASE_<run>`), at the run's parameters with the RAM macros as black boxes |
+| `make layout-equiv` | eqy proofs that the RTL of each run in `LAYOUT_EQUIV_RUNS` is unchanged since the commit it was laid out from (`LAYOUT_EQUIV_BASE`, or `LAYOUT_EQUIV_BASE_<run>` where a run has its own), at the run's parameters with the RAM macros as black boxes |
 
 `PNR_SOURCE` points the runs at a copy of `rtl/` and `syn/`, so that a long
 run is kept apart from edits made while it runs.
@@ -435,8 +437,7 @@ On the present sources, a clean run of `.ci/run` with an empty HOME and
 without `FLOW_HOME`, pinned to four cores with `taskset` while layout runs
 used the other cores, passed all seven stages in 2,408 s (40 minutes), with
 5,982 s of CPU time in the stages: test 2,573 s, mutants 1,347 s, formal
-984 s, mutants-equiv 919 s, elab 82 s, lint 71 s and coverage 6 s. That is
-141 s of CPU time more than the two-core run below, which was not repeated.
+984 s, mutants-equiv 919 s, elab 82 s, lint 71 s and coverage 6 s.
 
 CI takes about an hour on two cores. A clean run of `.ci/run` with an
 empty HOME on the present RTL, pinned to two cores with `taskset` (so
