@@ -436,9 +436,9 @@ closure still lacks.
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
    * - Layout of the cache and of the units it changed is incomplete
-     - ``hot_lookup``, ``hot_fill``, ``idx_bag``, ``idx_off``, ``idx_walk``,
-       ``idx_row``, ``issue``, ``rob_win``, ``ow`` and ``cmd`` have layouts
-       on the present sources.
+     - The layouts of ``hot_lookup``, ``hot_fill``, ``idx_bag``,
+       ``idx_off``, ``idx_walk``, ``idx_row``, ``issue``, ``rob_bagq``,
+       ``rob_win``, ``ow`` and ``cmd`` are current (README, Layout).
        The data store missed in all of its runs. With 72
        ``fakeram7_256x32`` macros its first run failed detailed placement of
        a repair buffer between two macros, its second run with wider halos

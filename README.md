@@ -97,7 +97,7 @@ requirement.
 | Gather | at least 90% of 128 bytes a cycle | With the pinned hot-row cache, 98.4% into the pooling unit and 98.6% at the read ports, with no cache lookups in the run, at both row-table sizes. Before the cache, 99.1% and 98.7%. At testbench seeds 1 to 32, a mean of 99.2% into the pooling unit both with the cache and before it, and a mean job time of 9,844 and 9,830 cycles, so the figures of one seed differ by the draw of read latencies. FP8 E4M3 rows at D = 256 under the same conditions, which have no target: 49.8% at both points, because the pooling unit takes 64 elements a cycle, as for BF16 | `make measure-gather`, `make measure-gather-seeds` |
 | Gather with hits | at least 90% of 128 bytes a cycle into pooling on the small build, BF16 rows at D = 64, 75% of lookups to pinned rows | met: 97.8%, with a peak of 445 of the row table's 512 entries. Without pinned rows 30.7%, with a peak of 116 entries. Pinning saved 3,072 of 4,112 row bursts, as the model predicts. Measured with the cache | `make measure-hot` |
 | Overlap | within 5% of max(gather, 10 x D + overhead) at F = 64, D = 128, 8 lookups | With the pinned hot-row cache, 1280.7 cycles a sample against 1280 (1.001), with no cache lookups in the run, at both row-table sizes. Before the cache, 1280.2 | `make measure-overlap` |
-| Bit-exact results | at least 99% of jobs | On the present RTL, 1,055 of 1,055 jobs (100%): seeds 437 to 444 and the directed cases on each build, default 477 of 477, small 378 of 378, mid 200 of 200. They held 204 backward jobs, 98 pin, 16 unpin-list and 12 unpin-all jobs and 103 gathers with cache hits, and the random cases wrap the ring, fill the completion queue, reset in mid-traffic, send stray responses and flip ECC bits. Earlier regressions on the sources of each feature gave 1,215 of 1,227 jobs with the backward scatter-add, where the 12 misses came from a testbench fault that is mended, 832 of 832 with the pinned hot-row cache (seeds 401 to 408), 570 of 570 with the FP8 tables and 693 of 693 on release 1.0. | `make regress REGRESS_SEEDS=437-444` |
+| Bit-exact results | at least 99% of jobs | On the present RTL, 1,055 of 1,055 jobs (100%): seeds 437 to 444 and the directed cases on each build, default 477 of 477, small 378 of 378, mid 200 of 200. They held 204 backward jobs, 98 pin, 16 unpin-list and 12 unpin-all jobs and 103 gathers with cache hits, and the random cases wrap the ring, fill the completion queue, reset in mid-traffic, send stray responses and flip ECC bits. | `make regress REGRESS_SEEDS=437-444` |
 | Coverage | at least 90% of lines and of branches per unit and in total, every cover point hit | On the present sources, 4,511 of 4,515 lines (99.9%) and 1,995 of 2,000 branches (99.8%) in total after 7 listed exclusions, every unit at least 99.1% of branches (`fsh_grad` and its parts 99.6% of lines and 99.1% of branches, `fsh_hot` 99.8% and 99.2%), 143 of 143 cover points and bins, with every tb_top build instrumented | `make coverage` |
 | Row requests | one a cycle | 0.9998 a cycle at 32 lookups a bag (39,120 rows in 39,126 cycles, the idle cycles at the change between the run's two jobs) | `make test-idx` |
 
