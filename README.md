@@ -321,7 +321,7 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 | `rob_win` | `fsh_rob_win` | NUM_RD_PORTS 1 | 14,675 | 8 | 4242.9 | 325.6 | 46.0 | 658.8 | 27.7 | 0 | 0 | 39 | current |
 | `idx_walk` | `fsh_idx_walk` | none | 18,330 | 4 | 3512.4 | 230.8 | 36.9 | 701.3 | 12.1 | 0 | 0 | 29 | current |
 | `idx_off` | `fsh_idx_off` | none | 20,615 | 10 | 5710.5 | 665.1 | 31.4 | 741.6 | 12.5 | 0 | 0 | 53 | current |
-| `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 21.3 | 0 | 0 | 88 | current, before the output hold budget |
+| `idx_list` | `fsh_idx_list` | none | 27,080 | 10 | 6631.8 | 438.1 | 35.7 | 727.2 | 20.3 | 0 | 0 | 49 | current |
 | `flat` | `fsh_flat` | default build | 29,797 | 32 | 15509.7 | 522.7 | 62.9 | 597.8 | 21.3 | 0 | 0 | 59 | current |
 | `ow` | `fsh_ow` | default build | 37,512 | 0 | 5217.1 | 832.1 | 54.2 | 1418.4 | 18.2 | 0 | 0 | 58 | current |
 | `ia` | `fsh_ia` | ARRAY_N 2, D_MAX 16, F_MAX 6 | 34,203 | 0 | 4897.4 | 1165.1 | 39.8 | 1602.4 | 19.4 | 0 | 0 | 54 | current |
