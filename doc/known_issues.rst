@@ -49,16 +49,16 @@ Timing and sign-off
        12.1 ps, ``idx_off`` at 12.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
        ``issue`` at 17.4 ps, ``deq`` at 17.8 ps, ``rob_bagq`` at 17.9 ps,
        ``ow`` at 18.2 ps, ``ia`` at 19.4 ps, ``fp32_add`` and ``fp32_mul``
-       at 19.6 ps, ``idx_bag`` at 21.1 ps, ``flat`` at 21.3 ps, ``pool`` at 21.7 ps, ``idx_row``
+       at 19.6 ps, ``idx_list`` at 20.3 ps, ``idx_bag`` at 21.1 ps, ``flat`` at 21.3 ps, ``pool`` at 21.7 ps, ``idx_row``
        at 23.1 ps and ``rob_win`` at 27.7 ps of fast-corner hold.
        Only the worst endpoint of ``cmd`` was read. The runs before the
-       output hold budget ended between 21.3 and 36.7 ps, but without a hold
+       output hold budget ended at 35.8 and 36.7 ps, but without a hold
        requirement at their outputs. A larger run can lose more.
    * - Not every layout is redone with the output hold budget
      - Every output now has a minimum delay of -50 ps, so a run's hold
-       figures cover its outputs. Of the 22 runs of ``make pnr``, 17 pass
-       with it (the README's Layout section). ``idx_list``, ``rob_rport``
-       and ``spad`` have no run with it. The first
+       figures cover its outputs. Of the 22 runs of ``make pnr``, 18 pass
+       with it (the README's Layout section). ``rob_rport`` and ``spad``
+       have no run with it. The first
        run of ``spad`` with it was stopped by the out-of-memory killer at
        10.0 GB in detailed routing while three other runs shared the
        machine. ``hot_tags`` and

@@ -264,8 +264,8 @@ means that the run was laid out on the present RTL of its design with the
 present constraints. The runs marked before the output hold budget were laid
 out with a minimum output delay of +50 ps, which asks no hold of an output,
 so their hold figures do not cover their outputs. Of the current runs,
-`rob_bagq`, `idx_row`, `ow`, `idx_walk` and `flat` were laid out from the
-present sources. The
+`rob_bagq`, `idx_row`, `ow`, `idx_walk`, `flat` and `idx_list` were laid
+out from the present sources. The
 others were laid out from the sources of the commit that gave every output
 its negative minimum delay, or, for `cmd`, of the commit that moved the
 counter clears to the write decode. The package changed after both only in
@@ -284,9 +284,7 @@ cache double error or the backward scatter-add have since changed, and
 their figures are out of date. The runs marked laid out with
 the old mapping hold single-port arrays that now map to the 256-bit-wide
 macros (see Synthesis), so their macro counts and figures are out of date as
-well. The runs marked current whose
-own files are unchanged still import the package files, which changed with
-the cache, and no proof covers them yet.
+well.
 
 The cache is laid out as its four parts. The data store's first three runs
 were made with the old mapping of its banks, 72 `fakeram7_256x32` macros in
