@@ -431,11 +431,11 @@ test group is skipped, and it compiles its testbenches without C++
 optimization, except the reorder buffer and pooling tests, whose own `-O1`
 comes later on the Verilator command line and wins.
 
-On the present sources, a clean run of `.ci/run` with an empty HOME and
-without `FLOW_HOME`, pinned to four cores with `taskset` while layout runs
-used the other cores, passed all seven stages in 2,408 s (40 minutes), with
-5,982 s of CPU time in the stages: test 2,573 s, mutants 1,347 s, formal
-984 s, mutants-equiv 919 s, elab 82 s, lint 71 s and coverage 6 s.
+On the present RTL, a clean run of `.ci/run` with an empty HOME and
+without `FLOW_HOME`, pinned to four cores with `taskset` while a layout run
+used the other cores, passed all seven stages in 2,129 s (35 minutes), with
+6,327 s of CPU time in the stages: test 2,718 s, mutants 1,426 s, formal
+1,069 s, mutants-equiv 934 s, elab 89 s, lint 85 s and coverage 6 s.
 
 CI takes about an hour on two cores. A clean run of `.ci/run` with an
 empty HOME on the present RTL, pinned to two cores with `taskset` (so
