@@ -46,22 +46,19 @@ Timing and sign-off
      - Hold is repaired with a 20 ps margin, and the detailed route takes
        some of it back. Of the runs with the output hold budget, ``cmd``
        ends at 9.2 ps, at its output ``cmd_hot_job[33]``, ``idx_walk`` at
-       12.1 ps, ``idx_off`` at 12.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
+       12.1 ps, ``idx_off`` at 12.5 ps, ``spad`` at 14.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
        ``issue`` at 17.4 ps, ``deq`` at 17.8 ps, ``rob_bagq`` at 17.9 ps,
        ``ow`` at 18.2 ps, ``ia`` at 19.4 ps, ``fp32_add`` and ``fp32_mul``
        at 19.6 ps, ``idx_list`` at 20.3 ps, ``idx_bag`` at 21.1 ps, ``flat`` at 21.3 ps, ``pool`` at 21.7 ps, ``idx_row``
        at 23.1 ps and ``rob_win`` at 27.7 ps of fast-corner hold.
-       Only the worst endpoint of ``cmd`` was read. The runs before the
-       output hold budget ended at 35.8 and 36.7 ps, but without a hold
-       requirement at their outputs. A larger run can lose more.
+       Only the worst endpoint of ``cmd`` was read. The run before the
+       output hold budget, ``rob_rport``, ended at 35.8 ps, but without a
+       hold requirement at its outputs. A larger run can lose more.
    * - Not every layout is redone with the output hold budget
      - Every output now has a minimum delay of -50 ps, so a run's hold
-       figures cover its outputs. Of the 22 runs of ``make pnr``, 18 pass
-       with it (the README's Layout section). ``rob_rport`` and ``spad``
-       have no run with it. The first
-       run of ``spad`` with it was stopped by the out-of-memory killer at
-       10.0 GB in detailed routing while three other runs shared the
-       machine. ``hot_tags`` and
+       figures cover its outputs. Of the 22 runs of ``make pnr``, 19 pass
+       with it (the README's Layout section). ``rob_rport`` has no run with
+       it. ``hot_tags`` and
        ``hot_data`` have no passing run (Pinned hot-row cache). The hold
        figures of these runs leave out their outputs, so hold at those
        outputs, and hence across those unit boundaries, is not checked.
@@ -84,21 +81,23 @@ Timing and sign-off
    * - The scratchpad is laid out at 32 of its 64 lanes
      - Run ``spad`` lays out ``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64
        and LANES 32, which keeps the first 16 elements of every 32-element
-       bank word (27,070 cells and 36 macros, +502.0 ps at the slow corner).
-       The unit test runs the same build. A run at LANES 16 (14,779 cells,
-       20 macros) passed as well. Three runs at the full 64 lanes
-       (up to 50,352 cells after synthesis and 72 macros) were stopped in
-       detailed route. The out-of-memory killer stopped the first at 20.7 GB,
+       bank word (27,979 cells and 8 macros, +462.8 ps at the slow corner).
+       It needs about 15 GB to route, so it passes only with no other
+       detailed route on a 24 GB machine. Its two runs that shared the
+       machine with other layout runs were stopped by the out-of-memory
+       killer in detailed routing at 10.0 and 14.1 GB. The unit test runs
+       the same build. With the former ``fakeram7_256x32`` tiling of the
+       banks, a run at LANES 16 (14,779 cells, 20 macros) passed as well,
+       and three runs at the full 64 lanes (up to 50,352 cells after
+       synthesis and 72 macros) were stopped in detailed route. The out-of-memory killer stopped the first at 20.7 GB,
        and the first iterations of the other two took 51 and 61 minutes,
        peaked at 22.4 and 22.8 GB on a 24 GB machine and left 12,597 and
        14,303 violations. A reduced layout does not carry the load and wire
        length of the full-width read and write buses, which synthesis times
        at full size (+342.5 ps, ``make synth-fsh_spad``). Smaller D_MAX and
        F_MAX alone would put the RAMs under 4,096 bits, so they become flops.
-       Every one of these runs tiled the banks from ``fakeram7_256x32``
-       only. The banks now take ``fakeram7_256x256`` columns, which gives 8
-       macros at LANES 32 and 16 at 64 lanes, and no run has been made with
-       that mapping yet.
+       No run has been made at 64 lanes with the ``fakeram7_256x256``
+       columns, which give 16 macros there.
    * - The netlist checks cover two runs
      - ``make gate`` (reset from X and the first top-level job) passes on the
        ``fsh_rob_bagq`` and ``fsh_ow`` layouts. ``make gate-top`` fails to
@@ -454,11 +453,9 @@ closure still lacks.
        routing after over an hour with thousands of violations at its macro
        pins, and its second run with wider halos was stopped early in
        detailed routing to free memory. Neither store was run again with
-       the output hold budget. The runs ``rob_rport`` and ``spad`` predate
-       the 512-entry row table or the scratchpad's poison flags. The
-       scratchpad's run at 32 lanes with the 256-bit tiling was stopped by
-       the out-of-memory killer in detailed routing, and no run has been
-       made at its full 64 lanes with that tiling. No run that holds cache
+       the output hold budget. The run ``rob_rport`` predates the 512-entry
+       row table. No run has been made of the scratchpad at its full 64
+       lanes with the 256-bit tiling. No run that holds cache
        logic allows ``make gate-top`` (see the README).
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the

@@ -264,8 +264,8 @@ means that the run was laid out on the present RTL of its design with the
 present constraints. The runs marked before the output hold budget were laid
 out with a minimum output delay of +50 ps, which asks no hold of an output,
 so their hold figures do not cover their outputs. Of the current runs,
-`rob_bagq`, `idx_row`, `ow`, `idx_walk`, `flat` and `idx_list` were laid
-out from the present sources. The
+`rob_bagq`, `idx_row`, `ow`, `idx_walk`, `flat`, `idx_list` and `spad`
+were laid out from the present sources. The
 others were laid out from the sources of the commit that gave every output
 its negative minimum delay, or, for `cmd`, of the commit that moved the
 counter clears to the write decode. The package changed after both only in
@@ -327,7 +327,7 @@ backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
 | `pool` | `fsh_pool` | LANES 2 | 22,047 | 0 | 2900.3 | 244.2 | 49.8 | 1167.0 | 21.7 | 0 | 0 | 47 | current |
 | `cmd` | `fsh_cmd` | default build | 39,481 | 0 | 5685.3 | 957.8 | 54.5 | 1241.4 | 9.2 | 0 | 0 | 78 | current |
 | `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table, before the output hold budget |
-| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,070 | 36 | 16650.8 | 502.0 | 35.3 | 616.3 | 36.7 | 0 | 0 | 62 | before the poison flags, laid out with the old mapping, before the output hold budget |
+| `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,979 | 8 | 16708.8 | 462.8 | 33.7 | 599.1 | 14.5 | 0 | 0 | 58 | current |
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,268 | 0 | 1225.4 | 1156.2 | 51.3 | 1581.9 | 15.6 | 0 | 0 | 19 | current |
 | `hot_fill` | `fsh_hot_fill` | none | 15,881 | 4 | 3338.5 | 665.0 | 48.8 | 718.7 | 16.7 | 0 | 0 | 37 | current |
 
