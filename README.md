@@ -276,15 +276,9 @@ that Icarus compiles it for the netlist checks. `make layout-equiv` proves
 the RTL of `deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`,
 `idx_bag`, `issue`, `ia`, `pool` and `rob_win` unchanged since the commit
 each was laid out from, and `cmd` and `idx_off` use none of the four
-functions. The runs marked
-before the cache, before the 512-entry row table, before the poison flags
-or before the backward scatter-add were laid out on sources that the pinned
-hot-row cache, the enlarged row table, the scratchpad's poison flags for a
-cache double error or the backward scatter-add have since changed, and
-their figures are out of date. The runs marked laid out with
-the old mapping hold single-port arrays that now map to the 256-bit-wide
-macros (see Synthesis), so their macro counts and figures are out of date as
-well.
+functions. The run marked before the 512-entry row table was laid out on
+sources that the enlarged row table has since changed, and its figures are
+out of date.
 
 The cache is laid out as its four parts. The data store's first three runs
 were made with the old mapping of its banks, 72 `fakeram7_256x32` macros in
