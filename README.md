@@ -439,9 +439,9 @@ all seven stages in 3,634 s (61 minutes), with 6,449 s of CPU time in the
 stages: test 2,834 s, mutants 1,408 s, formal 1,194 s, mutants-equiv 840 s,
 elab 90 s, lint 77 s and coverage 6 s. The test chain ended at 2,759 s and
 the mutant stage at 2,843 s, and the chain of lint, elab, formal and
-mutants-equiv ended last. On the sources with the cache, before the backward
-scatter-add, `make test-full` passed all 20 test groups of that time at full
-size, with all 91 directed runs, in 2,602 s of CPU time without coverage.
+mutants-equiv ended last. On the present RTL, `make test-full` passed all
+25 test groups at full size, with all 99 directed runs, in 2,978 s of CPU
+time without coverage, with its compiles partly served from ccache.
 
 | Target | What it does |
 |---|---|
