@@ -280,27 +280,10 @@ functions. The run marked before the 512-entry row table was laid out on
 sources that the enlarged row table has since changed, and its figures are
 out of date.
 
-The cache is laid out as its four parts. The data store's first three runs
-were made with the old mapping of its banks, 72 `fakeram7_256x32` macros in
-place of the present 8 `fakeram7_256x256` and 8 `fakeram7_256x32`. Its
-first run (`hot_data`) stopped in global routing, because the timing repair
-placed a buffer between two of its 72 macros where no site was free. Its second run,
-with 6 µm halos and a 1 µm blockage (`PNR_HALO_hot_data` and
-`PNR_BLOCKAGE_hot_data` in `syn/pnr.mk`), stopped in macro placement
-because the macros with their halos no longer fitted the die, and its third
-run at 25% utilization did not finish. With the 256-bit tiling the store
-has 41,804 cells, and both runs of it (25% utilization with four threads,
-then the default 40% with two) ran out of memory at 20% of the first
-detailed-route iteration, at 21.5 GB and 19.7 GB, with +194.2 ps of setup
-slack at the slow corner after global routing. The tag store's first run was
-stopped in detailed routing with thousands of violations at its macro pins
-after over an hour, and its second run, with 6 µm halos at 30% utilization,
-was stopped early in detailed routing to free memory for the two-core CI
-run. The command processor's first run with the cache was stopped by the
-out-of-memory killer in detailed routing at 11.8 GB while other runs shared
-the machine, and its second run at 25% utilization did not finish. Its
-third, at 25% utilization with three threads on the sources with the
-backward scatter-add, passed with a peak of 14.6 GB, and its row gives it.
+The cache is laid out as its four parts. The tag store (`hot_tags`) and the
+data store (`hot_data`) have no passing run, and the known issues (Pinned
+hot-row cache) give their runs. The command processor routes at 25%
+utilization, and its run peaked at 15.0 GB with three threads.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
