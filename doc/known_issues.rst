@@ -35,35 +35,31 @@ Timing and sign-off
        long wires, so at the fast corner a macro is clocked up to about
        120 ps later than the flops that drive it, while the macros ask 50 ps
        of hold. Both RAM wrappers therefore drive their macro pins from
-       falling-edge copies. After clock tree synthesis ``flat`` then had 11
-       inputs failing hold, which took 12 buffers, where it had needed 6,625
-       buffers with the pins driven straight from the user's flops, and
-       ``rob_rport`` took 143 buffers, where it had needed 14,602 before its
-       write copies. The copies leave half a period for the logic in front
+       falling-edge copies. In the present runs, where the outputs carry a
+       hold requirement as well, the repair after clock tree synthesis
+       inserted 806 hold buffers in ``flat`` and 1,297 in ``rob_rport``.
+       With the macro pins driven straight from the user's flops, ``flat``
+       had needed 6,625 and ``rob_rport`` 14,602. The copies leave half a period for the logic in front
        of a single-port wrapper. ``fsh_spad`` has 342.5 ps of slack at the
        slow corner after synthesis (``make synth-fsh_spad``).
    * - Hold slack at the fast corner is thin
      - Hold is repaired with a 20 ps margin, and the detailed route takes
-       some of it back. Of the runs with the output hold budget, ``cmd``
-       ends at 9.2 ps, at its output ``cmd_hot_job[33]``, ``idx_walk`` at
-       12.1 ps, ``idx_off`` at 12.5 ps, ``spad`` at 14.5 ps, ``hot_lookup`` at 15.6 ps, ``hot_fill`` at 16.7 ps,
-       ``issue`` at 17.4 ps, ``deq`` at 17.8 ps, ``rob_bagq`` at 17.9 ps,
-       ``ow`` at 18.2 ps, ``ia`` at 19.4 ps, ``fp32_add`` and ``fp32_mul``
-       at 19.6 ps, ``idx_list`` at 20.3 ps, ``idx_bag`` at 21.1 ps, ``flat`` at 21.3 ps, ``pool`` at 21.7 ps, ``idx_row``
-       at 23.1 ps and ``rob_win`` at 27.7 ps of fast-corner hold.
-       Only the worst endpoint of ``cmd`` was read. The run before the
-       output hold budget, ``rob_rport``, ended at 35.8 ps, but without a
-       hold requirement at its outputs. A larger run can lose more.
-   * - Not every layout is redone with the output hold budget
-     - Every output now has a minimum delay of -50 ps, so a run's hold
-       figures cover its outputs. Of the 22 runs of ``make pnr``, 19 pass
-       with it (the README's Layout section). ``rob_rport`` has no run with
-       it. ``hot_tags`` and
-       ``hot_data`` have no passing run (Pinned hot-row cache). The hold
-       figures of these runs leave out their outputs, so hold at those
-       outputs, and hence across those unit boundaries, is not checked.
-       ``make pnr-check`` over every run fails for the two cache stores'
+       some of it back. ``cmd`` ends at 9.2 ps of fast-corner hold, at its
+       output ``cmd_hot_job[33]``, ``idx_walk`` at 12.1 ps, ``idx_off`` at
+       12.5 ps and ``spad`` at 14.5 ps, and the other runs between 15.6 and
+       27.7 ps (column BC hold of the README's layout table). Only the worst
+       endpoint of ``cmd`` was read. A larger run can lose more.
+   * - The cache stores have no layout, so ``make pnr-check`` fails
+     - The 20 runs of the README's layout table pass with every output at
+       a minimum delay of -50 ps. ``hot_tags`` and ``hot_data`` have no
+       passing run (Pinned hot-row cache), so hold at their ports is not
+       checked, and ``make pnr-check`` over all 22 runs fails on their
        missing reports.
+   * - Two runs route only alone on the machine
+     - ``rob_rport`` peaked at 22.9 GB in detailed routing with three
+       threads and ``spad`` at 15.3 GB, on a machine with 24 GB. The runs
+       of ``spad`` that shared the machine with another detailed route
+       were stopped by the out-of-memory killer at 10.0 and 14.1 GB.
    * - The pooling and dequantizing units are laid out at two lanes
      - Runs ``pool`` and ``deq`` lay out ``fsh_pool`` and ``fsh_deq`` at
        LANES 2, which keeps lanes 0 and 32 of every chunk. Both pass (22,047
@@ -82,10 +78,7 @@ Timing and sign-off
      - Run ``spad`` lays out ``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64
        and LANES 32, which keeps the first 16 elements of every 32-element
        bank word (27,979 cells and 8 macros, +462.8 ps at the slow corner).
-       It needs about 15 GB to route, so it passes only with no other
-       detailed route on a 24 GB machine. Its two runs that shared the
-       machine with other layout runs were stopped by the out-of-memory
-       killer in detailed routing at 10.0 and 14.1 GB. The unit test runs
+       The unit test runs
        the same build. With the former ``fakeram7_256x32`` tiling of the
        banks, a run at LANES 16 (14,779 cells, 20 macros) passed as well,
        and three runs at the full 64 lanes (up to 50,352 cells after
@@ -437,7 +430,8 @@ closure still lacks.
    * - Layout of the cache and of the units it changed is incomplete
      - The layouts of ``hot_lookup``, ``hot_fill``, ``idx_bag``,
        ``idx_off``, ``idx_walk``, ``idx_row``, ``issue``, ``rob_bagq``,
-       ``rob_win``, ``ow`` and ``cmd`` are current (README, Layout).
+       ``rob_win``, ``rob_rport``, ``ow``, ``cmd`` and ``spad`` are current
+       (README, Layout).
        The data store missed in all of its runs. With 72
        ``fakeram7_256x32`` macros its first run failed detailed placement of
        a repair buffer between two macros, its second run with wider halos
@@ -453,8 +447,7 @@ closure still lacks.
        routing after over an hour with thousands of violations at its macro
        pins, and its second run with wider halos was stopped early in
        detailed routing to free memory. Neither store was run again with
-       the output hold budget. The run ``rob_rport`` predates the 512-entry
-       row table. No run has been made of the scratchpad at its full 64
+       the output hold budget. No run has been made of the scratchpad at its full 64
        lanes with the 256-bit tiling. No run that holds cache
        logic allows ``make gate-top`` (see the README).
    * - One-row bags are limited by the bag queue, not the row table
@@ -513,9 +506,9 @@ items below stand.
        processor, the issuer and the output writer meet setup after
        synthesis with the backward job's changes, but the index fetch, the
        reorder buffer and the cache are not synthesized again. The command
-       processor, the issuer, the output writer and the index fetch's
-       stages are laid out again with the change, and the reorder buffer's
-       read port predates it. The
+       processor, the issuer, the output writer, the index fetch's stages
+       and the reorder buffer's read port are laid out again with the
+       change. The
        index fetch's table-major walk puts one more mux level before the
        ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit

@@ -51,8 +51,7 @@ targets of release 1.0 were measured again on the sources with it. It meets
 setup at 400 MHz after synthesis, and so does the top linked with it from
 unit netlists made before its data store took the 256-bit-wide macros. Its
 closure is not complete: of its four parts only the lookup stage and the
-fill engine are laid out, and the layouts of the units it changed are not
-all redone. Its lookup and its fill engine's rules are proved by induction,
+fill engine are laid out. Its lookup and its fill engine's rules are proved by induction,
 and six mutant rows come from its lines.
 The backward scatter-add passes its unit tests and its directed and random
 top-level cases on the three builds, with every row write compared in order
@@ -61,7 +60,7 @@ the row's earlier writes. Its closure has not been done: its throughput
 target is not measured, the gradient unit is not synthesized or laid out,
 no formal proof or mutant row covers it, and of the units it changed only
 the command processor, the issuer and the output writer are synthesized
-again, and the reorder buffer's read port is not laid out again.
+again.
 The known issues in `doc/` list these items and every other reduced check
 and weakness. None of them is a data corruption or a hang.
 
@@ -69,10 +68,9 @@ The block passes lint, the tests, coverage, the formal proofs and the
 mutants. Every unit of release 1.0 and the cache met setup at 400 MHz after
 synthesis, with buffer trees but before placement, on the sources the
 synthesis table names, and so did the top linked from them. Every layout
-run in the Layout table passes at both corners, the larger units at reduced
-sizes or as their submodules, and the table marks the runs whose sources
-have changed since and the runs made before every output had a hold
-requirement.
+run in the Layout table passes at both corners on the present RTL and
+constraints, the larger units at reduced sizes or as their submodules. The
+cache's tag and data stores have no passing layout.
 
 | Feature | State |
 |---|---|
@@ -261,12 +259,9 @@ reset recovery and removal checks. The time is the sum of the flow steps'
 elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
 means that the run was laid out on the present RTL of its design with the
-present constraints. The runs marked before the output hold budget were laid
-out with a minimum output delay of +50 ps, which asks no hold of an output,
-so their hold figures do not cover their outputs. Of the current runs,
-`rob_bagq`, `idx_row`, `ow`, `idx_walk`, `flat`, `idx_list` and `spad`
-were laid out from the present sources. The
-others were laid out from the sources of the commit that gave every output
+present constraints, and every run is current. `rob_bagq`, `idx_row`,
+`ow`, `idx_walk`, `flat`, `idx_list`, `spad` and `rob_rport` were laid out
+from the present sources. The others were laid out from the sources of the commit that gave every output
 its negative minimum delay, or, for `cmd`, of the commit that moved the
 counter clears to the write decode. The package changed after both only in
 the text of four helper functions (`fmt_quantized` and `fmt_fp8` compare
@@ -276,9 +271,7 @@ that Icarus compiles it for the netlist checks. `make layout-equiv` proves
 the RTL of `deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`,
 `idx_bag`, `issue`, `ia`, `pool` and `rob_win` unchanged since the commit
 each was laid out from, and `cmd` and `idx_off` use none of the four
-functions. The run marked before the 512-entry row table was laid out on
-sources that the enlarged row table has since changed, and its figures are
-out of date.
+functions.
 
 The cache is laid out as its four parts. The tag store (`hot_tags`) and the
 data store (`hot_data`) have no passing run, and the known issues (Pinned
@@ -303,7 +296,7 @@ utilization, and its run peaked at 15.0 GB with three threads.
 | `deq` | `fsh_deq` | LANES 2 | 15,343 | 0 | 1942.0 | 933.1 | 39.2 | 1517.4 | 17.8 | 0 | 0 | 33 | current |
 | `pool` | `fsh_pool` | LANES 2 | 22,047 | 0 | 2900.3 | 244.2 | 49.8 | 1167.0 | 21.7 | 0 | 0 | 47 | current |
 | `cmd` | `fsh_cmd` | default build | 39,481 | 0 | 5685.3 | 957.8 | 54.5 | 1241.4 | 9.2 | 0 | 0 | 78 | current |
-| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 40,460 | 34 | 15532.2 | 352.4 | 26.3 | 672.4 | 35.8 | 0 | 0 | 120 | before the 512-entry row table, before the output hold budget |
+| `rob_rport` | `fsh_rob_rport` | IDS_PER_PORT 4 | 46,899 | 36 | 16799.5 | 412.8 | 40.7 | 628.3 | 20.9 | 0 | 0 | 123 | current |
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,979 | 8 | 16708.8 | 462.8 | 33.7 | 599.1 | 14.5 | 0 | 0 | 58 | current |
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,268 | 0 | 1225.4 | 1156.2 | 51.3 | 1581.9 | 15.6 | 0 | 0 | 19 | current |
 | `hot_fill` | `fsh_hot_fill` | none | 15,881 | 4 | 3338.5 | 665.0 | 48.8 | 718.7 | 16.7 | 0 | 0 | 37 | current |
