@@ -49,12 +49,11 @@ Timing and sign-off
        12.5 ps and ``spad`` at 14.5 ps, and the other runs between 15.6 and
        27.7 ps (column BC hold of the README's layout table). Only the worst
        endpoint of ``cmd`` was read. A larger run can lose more.
-   * - The cache stores have no layout, so ``make pnr-check`` fails
-     - The 20 runs of the README's layout table pass with every output at
-       a minimum delay of -50 ps. ``hot_tags`` and ``hot_data`` have no
-       passing run (Pinned hot-row cache), so hold at their ports is not
-       checked, and ``make pnr-check`` over all 22 runs fails on their
-       missing reports.
+   * - The cache's data store has no layout, so ``make pnr-check`` fails
+     - The 21 runs of the README's layout table pass with every output at
+       a minimum delay of -50 ps. ``hot_data`` has no passing run (Pinned
+       hot-row cache), so hold at its ports is not checked, and
+       ``make pnr-check`` over all 22 runs fails on its missing reports.
    * - Two runs route only alone on the machine
      - ``rob_rport`` peaked at 22.9 GB in detailed routing with three
        threads and ``spad`` at 15.3 GB, on a machine with 24 GB. The runs
@@ -427,12 +426,11 @@ closure still lacks.
        macro pins (``DIRECT_SELECT``). Hold at those pins must come from
        buffers in layout, unlike every other RAM, and no layout of the data
        store has shown it yet.
-   * - Layout of the cache and of the units it changed is incomplete
-     - The layouts of ``hot_lookup``, ``hot_fill``, ``idx_bag``,
-       ``idx_off``, ``idx_walk``, ``idx_row``, ``issue``, ``rob_bagq``,
-       ``rob_win``, ``rob_rport``, ``ow``, ``cmd`` and ``spad`` are current
-       (README, Layout).
-       The data store missed in all of its runs. With 72
+   * - The cache's data store has no layout
+     - The layouts of ``hot_lookup``, ``hot_fill``, ``hot_tags``,
+       ``idx_bag``, ``idx_off``, ``idx_walk``, ``idx_row``, ``issue``,
+       ``rob_bagq``, ``rob_win``, ``rob_rport``, ``ow``, ``cmd`` and
+       ``spad`` are current (README, Layout). The data store missed in all of its runs. With 72
        ``fakeram7_256x32`` macros its first run failed detailed placement of
        a repair buffer between two macros, its second run with wider halos
        failed macro placement, and its third run at 25% utilization did not
@@ -443,12 +441,9 @@ closure still lacks.
        point with two threads and was stopped before the machine ran out of
        memory. Its best figure is that run's global route, with +194.2 ps of
        setup slack at the slow corner and no violation at 20% of the
-       detailed route. The tag store's first run was stopped in detailed
-       routing after over an hour with thousands of violations at its macro
-       pins, and its second run with wider halos was stopped early in
-       detailed routing to free memory. Neither store was run again with
-       the output hold budget. No run has been made of the scratchpad at its full 64
-       lanes with the 256-bit tiling. No run that holds cache
+       detailed route, and it was not run again with the output hold
+       budget. No run has been made of the scratchpad at its full 64 lanes
+       with the 256-bit tiling. No run that holds cache
        logic allows ``make gate-top`` (see the README).
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the

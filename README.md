@@ -50,9 +50,9 @@ enlarged from 256 to 512 entries (see Measured results), and the four
 targets of release 1.0 were measured again on the sources with it. It meets
 setup at 400 MHz after synthesis, and so does the top linked with it from
 unit netlists made before its data store took the 256-bit-wide macros. Its
-closure is not complete: of its four parts only the lookup stage and the
-fill engine are laid out. Its lookup and its fill engine's rules are proved by induction,
-and six mutant rows come from its lines.
+closure is not complete: its data store is the one part without a layout.
+Its lookup and its fill engine's rules are proved by induction, and six
+mutant rows come from its lines.
 The backward scatter-add passes its unit tests and its directed and random
 top-level cases on the three builds, with every row write compared in order
 with the model's and every row read checked against the write responses of
@@ -70,7 +70,7 @@ synthesis, with buffer trees but before placement, on the sources the
 synthesis table names, and so did the top linked from them. Every layout
 run in the Layout table passes at both corners on the present RTL and
 constraints, the larger units at reduced sizes or as their submodules. The
-cache's tag and data stores have no passing layout.
+cache's data store has no passing layout.
 
 | Feature | State |
 |---|---|
@@ -260,8 +260,8 @@ elapsed times that `make pnr-check` reports, which leaves out the waits of
 runs that were resumed after interruptions. In the last column, current
 means that the run was laid out on the present RTL of its design with the
 present constraints, and every run is current. `rob_bagq`, `idx_row`,
-`ow`, `idx_walk`, `flat`, `idx_list`, `spad` and `rob_rport` were laid out
-from the present sources. The others were laid out from the sources of the commit that gave every output
+`ow`, `idx_walk`, `flat`, `idx_list`, `spad`, `rob_rport` and `hot_tags`
+were laid out from the present sources. The others were laid out from the sources of the commit that gave every output
 its negative minimum delay, or, for `cmd`, of the commit that moved the
 counter clears to the write decode. The package changed after both only in
 the text of four helper functions (`fmt_quantized` and `fmt_fp8` compare
@@ -273,9 +273,9 @@ the RTL of `deq`, `hot_lookup`, `hot_fill`, `fp32_add`, `fp32_mul`,
 each was laid out from, and `cmd` and `idx_off` use none of the four
 functions.
 
-The cache is laid out as its four parts. The tag store (`hot_tags`) and the
-data store (`hot_data`) have no passing run, and the known issues (Pinned
-hot-row cache) give their runs. The command processor routes at 25%
+The cache is laid out as its four parts. The tag store (`hot_tags`) routes
+with 6 µm macro halos at 30% utilization. The data store (`hot_data`) has
+no passing run, and the known issues (Pinned hot-row cache) give its runs. The command processor routes at 25%
 utilization, and its run peaked at 15.0 GB with three threads.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
@@ -300,6 +300,7 @@ utilization, and its run peaked at 15.0 GB with three threads.
 | `spad` | `fsh_spad` | ARRAY_N 2, D_MAX 256, F_MAX 64, LANES 32 | 27,979 | 8 | 16708.8 | 462.8 | 33.7 | 599.1 | 14.5 | 0 | 0 | 58 | current |
 | `hot_lookup` | `fsh_hot_lookup` | none | 8,268 | 0 | 1225.4 | 1156.2 | 51.3 | 1581.9 | 15.6 | 0 | 0 | 19 | current |
 | `hot_fill` | `fsh_hot_fill` | none | 15,881 | 4 | 3338.5 | 665.0 | 48.8 | 718.7 | 16.7 | 0 | 0 | 37 | current |
+| `hot_tags` | `fsh_hot_tags` | none | 24,110 | 20 | 10196.5 | 151.0 | 49.2 | 450.7 | 21.9 | 0 | 0 | 47 | current |
 
 The `fp32_add` run gives the same figures with the
 hold margin as without it, because its hold slack exceeds the margin
