@@ -49,7 +49,7 @@ Timing and sign-off
        12.5 ps and ``spad`` at 14.5 ps, and the other runs between 15.6 and
        27.7 ps (column BC hold of the README's layout table). Only the worst
        endpoint of ``cmd`` was read. A larger run can lose more.
-   * - The cache's data store has no layout, so ``make pnr-check`` fails
+   * - ``make pnr-check`` over every run fails on the cache's data store
      - The 21 runs of the README's layout table pass with every output at
        a minimum delay of -50 ps. ``hot_data`` has no passing run (Pinned
        hot-row cache), so hold at its ports is not checked, and
@@ -430,7 +430,8 @@ closure still lacks.
      - The layouts of ``hot_lookup``, ``hot_fill``, ``hot_tags``,
        ``idx_bag``, ``idx_off``, ``idx_walk``, ``idx_row``, ``issue``,
        ``rob_bagq``, ``rob_win``, ``rob_rport``, ``ow``, ``cmd`` and
-       ``spad`` are current (README, Layout). The data store missed in all of its runs. With 72
+       ``spad`` are current (README, Layout). The data store missed in all
+       of its runs. With 72
        ``fakeram7_256x32`` macros its first run failed detailed placement of
        a repair buffer between two macros, its second run with wider halos
        failed macro placement, and its third run at 25% utilization did not
