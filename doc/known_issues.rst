@@ -39,9 +39,10 @@ Timing and sign-off
        hold requirement as well, the repair after clock tree synthesis
        inserted 806 hold buffers in ``flat`` and 1,297 in ``rob_rport``.
        With the macro pins driven straight from the user's flops, ``flat``
-       had needed 6,625 and ``rob_rport`` 14,602. The copies leave half a period for the logic in front
-       of a single-port wrapper. ``fsh_spad`` has 342.5 ps of slack at the
-       slow corner after synthesis (``make synth-fsh_spad``).
+       had needed 6,625 and ``rob_rport`` 14,602. The copies leave half a
+       period for the logic in front of a single-port wrapper. ``fsh_spad``
+       has 342.5 ps of slack at the slow corner after synthesis
+       (``make synth-fsh_spad``).
    * - Hold slack at the fast corner is thin
      - Hold is repaired with a 20 ps margin, and the detailed route takes
        some of it back. ``cmd`` ends at 9.2 ps of fast-corner hold, at its
@@ -77,12 +78,12 @@ Timing and sign-off
      - Run ``spad`` lays out ``fsh_spad`` at ARRAY_N 2, D_MAX 256, F_MAX 64
        and LANES 32, which keeps the first 16 elements of every 32-element
        bank word (27,979 cells and 8 macros, +462.8 ps at the slow corner).
-       The unit test runs
-       the same build. With the former ``fakeram7_256x32`` tiling of the
-       banks, a run at LANES 16 (14,779 cells, 20 macros) passed as well,
-       and three runs at the full 64 lanes (up to 50,352 cells after
-       synthesis and 72 macros) were stopped in detailed route. The out-of-memory killer stopped the first at 20.7 GB,
-       and the first iterations of the other two took 51 and 61 minutes,
+       The unit test runs the same build. With the former
+       ``fakeram7_256x32`` tiling of the banks, a run at LANES 16 (14,779
+       cells, 20 macros) passed as well, and three runs at the full 64 lanes
+       (up to 50,352 cells after synthesis and 72 macros) were stopped in
+       detailed route. The out-of-memory killer stopped the first at
+       20.7 GB, and the first iterations of the other two took 51 and 61 minutes,
        peaked at 22.4 and 22.8 GB on a 24 GB machine and left 12,597 and
        14,303 violations. A reduced layout does not carry the load and wire
        length of the full-width read and write buses, which synthesis times
@@ -431,8 +432,8 @@ closure still lacks.
        ``idx_bag``, ``idx_off``, ``idx_walk``, ``idx_row``, ``issue``,
        ``rob_bagq``, ``rob_win``, ``rob_rport``, ``ow``, ``cmd`` and
        ``spad`` are current (README, Layout). The data store missed in all
-       of its runs. With 72
-       ``fakeram7_256x32`` macros its first run failed detailed placement of
+       of its runs. With 72 ``fakeram7_256x32`` macros its first run failed
+       detailed placement of
        a repair buffer between two macros, its second run with wider halos
        failed macro placement, and its third run at 25% utilization did not
        finish. With the 16 macros of the 256-bit tiling (41,804 cells), its
@@ -443,9 +444,8 @@ closure still lacks.
        memory. Its best figure is that run's global route, with +194.2 ps of
        setup slack at the slow corner and no violation at 20% of the
        detailed route, and it was not run again with the output hold
-       budget. No run has been made of the scratchpad at its full 64 lanes
-       with the 256-bit tiling. No run that holds cache
-       logic allows ``make gate-top`` (see the README).
+       budget. No run that holds cache logic allows ``make gate-top`` (see
+       the README).
    * - One-row bags are limited by the bag queue, not the row table
      - The bag queue stays at 256 tokens, so with one-row bags it, not the
        512-entry row table, limits how far the index fetch runs ahead.
@@ -504,8 +504,7 @@ items below stand.
        reorder buffer and the cache are not synthesized again. The command
        processor, the issuer, the output writer, the index fetch's stages
        and the reorder buffer's read port are laid out again with the
-       change. The
-       index fetch's table-major walk puts one more mux level before the
+       change. The index fetch's table-major walk puts one more mux level before the
        ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit
      - The group rules, the replay on a close and the address-matched read

@@ -214,8 +214,8 @@ same 50 ps and a run's hold figures cover its outputs. `make test-sdc`,
 which `make pnr-check` runs first, checks these budgets as a layout run
 reads them and needs OpenSTA (`sta`). Layout
 runs set `FSH_LAYOUT`, which keeps the setup and recovery checks from the
-reset that synthesis cuts and refers the port delays to the clock tree, as the comments
-in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
+reset that synthesis cuts and refers the port delays to the clock tree, as
+the comments in `syn/constraints.sdc` explain. Hold is repaired with 20 ps of margin
 (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because the detailed route takes
 back a few picoseconds of it and the RAM macros ask 50 ps of hold at both
 corners. The repair after clock tree synthesis runs from a hook
@@ -261,8 +261,8 @@ runs that were resumed after interruptions. In the last column, current
 means that the run was laid out on the present RTL of its design with the
 present constraints, and every run is current. `rob_bagq`, `idx_row`,
 `ow`, `idx_walk`, `flat`, `idx_list`, `spad`, `rob_rport` and `hot_tags`
-were laid out from the present sources. The others were laid out from the sources of the commit that gave every output
-its negative minimum delay, or, for `cmd`, of the commit that moved the
+were laid out from the present sources. The others were laid out from the
+sources of the commit that gave every output its negative minimum delay, or, for `cmd`, of the commit that moved the
 counter clears to the write decode. The package changed after both only in
 the text of four helper functions (`fmt_quantized` and `fmt_fp8` compare
 for equality in place of `inside`, `hot_set_fold` folds into a local
@@ -275,8 +275,9 @@ functions.
 
 The cache is laid out as its four parts. The tag store (`hot_tags`) routes
 with 6 µm macro halos at 30% utilization. The data store (`hot_data`) has
-no passing run, and the known issues (Pinned hot-row cache) give its runs. The command processor routes at 25%
-utilization, and its run peaked at 15.0 GB with three threads.
+no passing run, and the known issues (Pinned hot-row cache) give its runs.
+The command processor routes at 25% utilization, and its run peaked at
+15.0 GB with three threads.
 
 | Run | Design | Build parameters | Cells | Macros | Area (µm²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted nets | Time (min) | Sources |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -327,10 +328,10 @@ netlist keeps no module parameters, unpacked array ports or internal nets, so
 `make gate-top` builds only for a unit that `fsh_top` instantiates without
 parameters, with packed ports and without a checker that reads its inside
 (`ow` and `rob_bagq`). It fails to build for `cmd`, `flat`, `idx_off` and
-`idx_walk` on their earlier layouts. No run that holds cache logic allows it. `make gate-top GATE_RUN=idx_row`
-fails to build, because the index unit connects the unpacked arrays
-`job_dense_addr` and `job_hot_lookup` to the row stage, and the cache's parts
-are instantiated with parameters. A second
+`idx_walk` on their earlier layouts. No run that holds cache logic allows
+it. `make gate-top GATE_RUN=idx_row` fails to build, because the index
+unit connects the unpacked arrays `job_dense_addr` and `job_hot_lookup` to
+the row stage, and the cache's parts are instantiated with parameters. A second
 reset testbench (`tb_reset_ow.sv`) serves the `ow` run (`GATE_RUN=ow`).
 
 The checks below ran on the `rob_bagq` and `ow` runs of the table above.
