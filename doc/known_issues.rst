@@ -559,18 +559,10 @@ items below stand.
        keep 4 lanes (``LANES 4``), which does not carry the load of the
        signals that fan out to every lane. The flush row sum's 16 adders
        are the width of a beat, so its run is a parent of 16 ``fp32_add``
-       blocks around 38,243 cells of its own. The command
-       processor, the issuer, the output writer, the index fetch's stages
-       and the reorder buffer's read port are laid out again with the
-       change. The index fetch's table-major walk puts one more mux level before the
-       ring-valid select of the gather path.
-   * - The gradient unit's dY landing buffer is half the size the specification gives
-     - The gradient unit's specification gives the landing buffer as 16 KB
-       at D_MAX 256, and ``fsh_grad_bag`` holds 8 KB (two ports, four banks
-       of 16 words of 512 bits). Each 16-word bank maps to eight
-       ``fakeregfile_128x64`` macros at one eighth of their depth. This was
-       found by reading the RTL while it was synthesized, and neither the
-       specification nor the RTL has been changed.
+       blocks. The command processor, the issuer, the output writer, the
+       index fetch's stages and the reorder buffer's read port are laid out
+       again with the change. The index fetch's table-major walk puts one
+       more mux level before the ring-valid select of the gather path.
    * - No formal proof or mutant rows of the gradient unit
      - The group rules, the replay on a close and the address-matched read
        hold are checked by the Murphi pipeline model, by concurrent

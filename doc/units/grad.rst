@@ -261,7 +261,7 @@ Resources
 Item                              Size
 ================================  ==============================================
 ``dY`` landing buffer             8 vectors of ceil(``D_MAX``/64) x 4 beats,
-                                  4 banks per port (16 KB at ``D_MAX`` 256)
+                                  4 banks per port (8 KB at ``D_MAX`` 256)
 tag RAMs                          ``GRAD_WAYS`` x 2 x ``GRAD_SETS`` x 56 bits
 entry list                        2 x ``GRAD_WORDS`` x 71 bits
 accumulators                      2 x ``GRAD_WORDS`` x 2,304 bits
